@@ -1,0 +1,885 @@
+Nairn-DPI interface specification
+=================================
+
+Nairn-DPI sits inline between Ethernet MACs. Every frame taken on the
+ingress stream is written to an on-chip packet buffer. TCP segments are
+matched to a bidirectional flow whose context lives in DRAM behind an
+on-chip write-back cache, are checked against the flow's TCP state, and have
+their payload scanned by one signature DFA whose state is carried across the
+segments of each flow direction. A frame leaves on the egress stream, to the
+forward side or to the host, only after its verdict. Alerts leave on their own
+stream. This document gives what is seen at the ports and registers, and the
+rules a testbench needs to predict it.
+
+Builds
+------
+
+Both builds have the same ports. The build is chosen at compile time (the
+define ``NDP_SMALL`` selects the small build).
+
+.. list-table::
+   :header-rows: 1
+
+   * - parameter
+     - large
+     - small
+   * - line rate
+     - 50 Gb/s
+     - 10 Gb/s
+   * - flows in DRAM (4 per bucket), largest ``BUCKET_LOG2``
+     - 1M, 18
+     - 256K, 16
+   * - context cache entries (sets x 4 ways)
+     - 4,096 (1,024 x 4)
+     - 1,024 (256 x 4)
+   * - misses in flight (MSHRs)
+     - 32
+     - 8
+   * - parked miss descriptors
+     - 128
+     - 32
+   * - scan engines / dual-port table copies
+     - 20 / 10
+     - 4 / 2
+   * - packet buffer (256-byte cells)
+     - 512 KB (2,048)
+     - 128 KB (512)
+   * - out-of-order pool cap (cells)
+     - 512
+     - 128
+   * - out-of-order table (directions x segments)
+     - 64 x 8
+     - 16 x 8
+   * - per-flow cap
+     - 64 KB (256 cells)
+     - 64 KB (256 cells)
+   * - largest frame
+     - 9,216 bytes
+     - 9,216 bytes
+
+Clock, reset and enable
+-----------------------
+
+There is one clock, ``clk`` (400 MHz target), and one synchronous active-low
+reset, ``rst_n``.
+
+* ``rst_n`` is the ARESETn of every AXI interface of the block. While it is
+  low no port accepts a transfer (every ready and valid output is 0), and the
+  far side of each interface (MACs, DRAM controller, control master) must
+  reset its interface state with it, so no burst stays open across reset.
+* Reset empties every queue, returns every buffer cell to the free list,
+  invalidates the context cache without write-back and clears every
+  register to its reset value. The generation and the loaded image are lost,
+  so the image must be loaded again.
+* DRAM contents survive reset. Software must run the table-clear command
+  before enabling traffic again after a reset.
+* The AXI4-Lite port accepts a transfer from the first cycle after reset.
+* The ingress stream stays closed (``s_axis_rx_tready`` = 0) until
+  ``CTRL.enable`` is set. Enable is sampled only between frames, so setting
+  or clearing it never cuts a frame: a frame whose first beat was taken is
+  always taken whole. Clearing enable stops ingress at the next frame
+  boundary. Frames already inside the block go on to egress (the egress and
+  alert streams drain while disabled).
+* The hash key, the bucket count and the DRAM bases must only be changed
+  while disabled and idle, followed by a table clear.
+
+Ports
+-----
+
+.. list-table:: Ports of ``ndp_top`` (identical in both builds)
+   :header-rows: 1
+
+   * - port
+     - width
+     - description
+   * - ``clk``, ``rst_n``
+     - 1
+     - clock, synchronous active-low reset
+   * - ``s_axis_rx_*``
+     - 512
+     - ingress AXI4-Stream: tvalid, tready, tdata, tkeep, tlast, tuser[3:0]
+   * - ``m_axis_tx_*``
+     - 512
+     - egress AXI4-Stream: tvalid, tready, tdata, tkeep, tlast, tdest[0:0], tuser[7:0]
+   * - ``m_axis_alert_*``
+     - 128
+     - alert AXI4-Stream: tvalid, tready, tdata, tkeep (all ones), tlast
+   * - ``s_axil_*``
+     - 32
+     - AXI4-Lite slave, 16-bit byte address (awprot and arprot are ignored)
+   * - ``m_axi_*``
+     - 512
+     - AXI4 master, 40-bit address, 6-bit ID, INCR bursts of 64-byte beats
+   * - ``irq``
+     - 1
+     - level, OR of ``INT_STATUS`` and ``INT_MASK``
+
+Stream byte order follows AXI4-Stream: byte 0 of a beat is ``tdata[7:0]``.
+``tkeep`` is all ones on every beat but the last, whose ones are contiguous
+from byte 0.
+
+.. list-table:: Stream sideband fields
+   :header-rows: 1
+
+   * - field
+     - bits
+     - meaning
+   * - ingress ``tuser[0]``
+     - 1
+     - MAC error, valid with ``tlast``
+   * - ingress ``tuser[3:1]``
+     - 3
+     - ingress port
+   * - egress ``tdest``
+     - 1
+     - 0 forward, 1 host exception
+   * - egress ``tuser[4:0]``
+     - 5
+     - reason code (0 on forwarded frames)
+   * - egress ``tuser[7:5]``
+     - 3
+     - port: the egress port for forwarded frames (the ingress port XOR 1,
+       so ports 0-1, 2-3, 4-5 and 6-7 are inline pairs), the ingress port for
+       host frames
+
+Frames leave exactly as they were received, padding included.
+
+The AXI4 master uses ID bit 5 to separate clients: 0 for the flow table
+(bits 4:0 name the MSHR of a read or the write-back slot of a write), 1 for
+the image loader (ID 6'h20 only, so its reads return in order). Reads and
+writes to different addresses are not ordered by the block; it never keeps
+a read and a write to the same bucket or record in flight at once.
+
+Reason codes
+------------
+
+Every frame that is not forwarded has one reason. Each reason has a drop
+counter and a host counter. Where the action column offers drop or host,
+``CLASS_HOST`` bit *r* chooses (1 host, 0 drop).
+
+.. list-table::
+   :header-rows: 1
+
+   * - code
+     - name
+     - class
+     - detected in
+     - action
+   * - 0
+     - ``NONE``
+     - forwarded
+     - 
+     - forward
+   * - 1
+     - ``MAC_ERROR``
+     - MAC error, or frame over 9,216 bytes
+     - ndp_parse
+     - drop or host
+   * - 2
+     - ``SHORT``
+     - short or malformed frame
+     - ndp_parse
+     - drop or host
+   * - 3
+     - ``IP_CSUM``
+     - bad IPv4 header checksum
+     - ndp_parse
+     - drop or host
+   * - 4
+     - ``TCP_CSUM``
+     - bad TCP checksum
+     - ndp_parse
+     - drop or host
+   * - 5
+     - ``TTL``
+     - TTL or hop limit below ``TTL_FLOOR``
+     - ndp_parse
+     - drop or host
+   * - 6
+     - ``FRAGMENT``
+     - IP fragment
+     - ndp_parse
+     - host (``CLASS_HOST`` bit should be set)
+   * - 7
+     - ``DEEP_HDR``
+     - headers past 256 bytes or a fifth IPv6 extension header
+     - ndp_parse
+     - host (``CLASS_HOST`` bit should be set)
+   * - 8
+     - ``NON_IP``
+     - not IPv4 or IPv6
+     - ndp_parse
+     - forward unchanged (bypass)
+   * - 9
+     - ``NON_TCP``
+     - IP but not TCP
+     - ndp_parse
+     - forward unchanged (bypass)
+   * - 10
+     - ``MIDSTREAM``
+     - unknown flow without SYN (policy drop or host)
+     - ndp_flow
+     - drop or host
+   * - 11
+     - ``TABLE_FULL``
+     - bucket full, fail closed
+     - ndp_flow
+     - drop or host
+   * - 12
+     - ``SYN_EST``
+     - SYN on an established flow
+     - ndp_tcp
+     - drop or host
+   * - 13
+     - ``RST_INEXACT``
+     - RST not at the next expected sequence
+     - ndp_tcp
+     - drop or host
+   * - 14
+     - ``OUT_WINDOW``
+     - sequence beyond the window, or ACK beyond the peer's N
+     - ndp_tcp
+     - drop or host
+   * - 15
+     - ``OVERLAP``
+     - unverifiable overlap
+     - ndp_tcp, ndp_scan
+     - drop or host
+   * - 16
+     - ``CLOSED``
+     - segment of a closed flow
+     - ndp_tcp
+     - drop
+   * - 17
+     - ``FLOW_CAP``
+     - per-flow cap
+     - ndp_tcp
+     - drop
+   * - 18
+     - ``OOO_TABLE``
+     - out-of-order table full
+     - ndp_tcp, ndp_disp
+     - drop
+   * - 19
+     - ``OOO_POOL``
+     - out-of-order pool full
+     - ndp_disp
+     - drop
+   * - 20
+     - ``RULE``
+     - rule action drop, block or reset on this packet
+     - ndp_scan
+     - drop
+   * - 21
+     - ``BLOCKED``
+     - packet at or past its direction's block point
+     - ndp_scan
+     - drop
+   * - 22
+     - ``RESET_FLOW``
+     - later packet of a flow reset by a rule
+     - ndp_act
+     - drop
+
+Reasons 16 to 22 are always dropped, whatever their ``CLASS_HOST`` bit.
+
+Frame decoding
+--------------
+
+Each frame is decoded from its first 256 bytes. The checks below are made in
+this order and the first that applies gives the frame's class.
+
+#. ``MAC_ERROR``: ``tuser[0]`` set on the last beat, or the frame is longer
+   than 9,216 bytes (beats past 9,216 bytes are discarded).
+#. ``SHORT``: the frame ends before the end of the Ethernet header and its
+   tags, of the IP header (IPv4 IHL x 4; IPv6 40 bytes and each extension
+   header) or of the TCP header (data offset x 4); the IP end lies past the
+   frame; IPv4 version not 4, IHL below 5 or total length below IHL x 4;
+   IPv6 version not 6; TCP data offset below 5; or the TCP header ends past
+   the IP end.
+#. ``NON_IP``: the ethertype after at most two VLAN tags (TPID 0x8100 or
+   0x88A8) is neither 0x0800 nor 0x86DD. A third tag makes a frame non-IP.
+#. ``IP_CSUM``: the IPv4 header checksum is wrong.
+#. ``DEEP_HDR``: the TCP header with its options does not end within the
+   first 256 bytes, or an IPv6 packet has a fifth extension header before
+   its upper-layer header.
+#. ``FRAGMENT``: IPv4 with MF set or a non-zero fragment offset, or IPv6 with
+   a Fragment header (44).
+#. ``NON_TCP``: the upper-layer protocol is not 6. IPv6 walks Hop-by-hop
+   (0), Routing (43) and Destination options (60) headers of
+   (length + 1) x 8 bytes and AH (51) of (length + 2) x 4 bytes. ESP (50),
+   No-next-header (59) and every other value end the walk as non-TCP.
+#. ``TTL``: IPv4 TTL or IPv6 hop limit below ``TTL_FLOOR``.
+#. ``TCP_CSUM``: the TCP checksum over the pseudo-header and the segment up
+   to the IP end is wrong. The IPv6 pseudo-header uses the upper-layer length
+   (IP end minus the TCP header offset).
+#. Otherwise the frame is a TCP segment and goes to the flow lookup.
+
+The IP total length (IPv4 total length, IPv6 payload length + 40) sets the
+end of the packet. Bytes between it and the end of the frame are padding:
+they are neither summed nor scanned but are forwarded as received. The
+payload is the bytes from the end of the TCP header to the IP end.
+
+TCP options are walked in the first 40 option bytes: MSS (kind 2, length 4),
+window scale (3, 3), SACK-permitted (4, 2) and timestamps (8, 10). Kind 0
+ends the list, kind 1 is one byte of padding, other kinds are skipped by
+their length. A malformed option (length below 2 or past the header) ends the
+walk without error. A window scale above 14 is taken as 14.
+
+The canonical key is the pair of endpoints (address, port). IPv4 addresses
+use the IPv4-mapped form (bits [47:32] = 16'hffff). The lower endpoint,
+comparing the 144-bit value {address, port} unsigned, comes first:
+
+.. list-table:: Canonical key (288 bits)
+   :header-rows: 1
+
+   * - bits
+     - field
+   * - [287:160]
+     - ``addr_lo``, first address byte in [287:280]
+   * - [159:32]
+     - ``addr_hi``
+   * - [31:16]
+     - ``port_lo``
+   * - [15:0]
+     - ``port_hi``
+
+The direction bit of a segment is 0 when it was sent by the lower endpoint
+and 1 otherwise. A flow direction is (flow, direction bit).
+
+Flow table
+----------
+
+Hash and buckets
+~~~~~~~~~~~~~~~~
+
+The bucket of a flow is the low ``BUCKET_LOG2`` bits of a 32-bit Toeplitz
+hash of its canonical key. The key is hashed as 36 bytes in the order
+``addr_lo`` (first byte first), ``addr_hi``, ``port_lo`` and ``port_hi``
+(big-endian). The 320-bit hash key comes from ``HASH_KEY[0..9]``, key byte 0
+being ``HASH_KEY[0][31:24]``. For input bit *i* (bit 0 is the most
+significant bit of byte 0) that is set, the hash is XORed with hash key bits
+*i* to *i* + 31 counted from the most significant bit. The hash is symmetric
+because the key is canonical. The flow id of way *w* of bucket *b* is
+4 *b* + *w*, and the cache set of a bucket is its low bits
+(``b mod sets``), so all cached ways of one bucket share one set.
+
+DRAM layout
+~~~~~~~~~~~
+
+Bucket *b* is 128 bytes at ``BUCKET_BASE`` + 128 *b* and holds four 32-byte
+tags. Tag *w* is at byte 32 *w* of the bucket, that is bits
+[256 (*w* mod 2) + 255 : 256 (*w* mod 2)] of beat *w* / 2. A tag of all
+zeros is a free way.
+
+.. list-table:: Bucket tag (256 bits)
+   :header-rows: 1
+
+   * - bits
+     - field
+   * - [1:0]
+     - state: 0 free, 1 SYN-only, 2 established, 3 closed
+   * - [2]
+     - reserved, zero
+   * - [18:3]
+     - last seen (time ticks)
+   * - [255:19]
+     - key[236:0]
+
+Record *f* is 128 bytes at ``RECORD_BASE`` + 128 *f*, beat 0 holding
+record bits [511:0] and beat 1 bits [1023:512]. A flow matches a DRAM way
+when the tag state is not free, the tag key equals key[236:0] and the
+record's key rest equals key[287:237]. For IPv4 flows the key rest is zero.
+
+.. list-table:: Flow record (1,024 bits). TCP part of direction *d* at 261 *d*, scan part of direction *d* at 522 + 213 *d*
+   :header-rows: 1
+
+   * - bits (relative)
+     - field
+     - owner
+   * - TCP +[31:0]
+     - ``nxt``: next expected sequence N
+     - ndp_tcp
+   * - TCP +[63:32]
+     - ``wre``: window right edge W for this direction's data
+     - ndp_tcp
+   * - TCP +[67:64]
+     - ``wscale``: shift this direction advertised
+     - ndp_tcp
+   * - TCP +[68]
+     - ``wscale_ok``: scaling negotiated (or option seen on the SYN)
+     - ndp_tcp
+   * - TCP +[69]
+     - ``ack_seen``: this direction's SYN was acknowledged, W is valid
+     - ndp_tcp
+   * - TCP +[70]
+     - ``syn_seen``: direction synchronized, N is valid
+     - ndp_tcp
+   * - TCP +[71]
+     - ``fin_seen``
+     - ndp_tcp
+   * - TCP +[74:72]
+     - ingress port of this direction
+     - ndp_tcp
+   * - TCP +[106:75] + 32 *r*
+     - record *r* start sequence (*r* = 0..3)
+     - ndp_tcp
+   * - TCP +[216:203] + 14 *r*
+     - record *r* length, 0 = free slot
+     - ndp_tcp
+   * - TCP +[259]
+     - ``fin_acked``
+     - ndp_tcp
+   * - TCP +[260]
+     - ``scan_reset``: the next job resets the scan part
+     - ndp_tcp
+   * - scan +[0]
+     - blocked
+     - engine
+   * - scan +[32:1]
+     - point: while not blocked {restarted [20], generation [19:12], DFA
+       state [11:0]}, while blocked the block point sequence
+     - engine
+   * - scan +[33] + 45 *r*
+     - record *r* current-generation bit
+     - engine
+   * - scan +[45:34] + 45 *r*
+     - record *r* DFA state at its start
+     - engine
+   * - scan +[77:46] + 45 *r*
+     - record *r* CRC-32C
+     - engine
+   * - [998:948]
+     - key rest, key[287:237]
+     - ndp_flow
+   * - [1023:999]
+     - reserved, zero
+     - 
+
+Records start at absolute sequence numbers, so a record stays valid until an
+ACK retires it however far N moves on. This replaces the plan's 16-bit
+offsets below N and is why the bucket tags are 32 bytes (see the design
+review).
+
+Context cache
+~~~~~~~~~~~~~
+
+The cache is 4-way set associative. On-chip tags hold the full key, so a hit
+needs no DRAM access. A cache entry is (set, way). Each entry has a pin
+count (packets between their lookup and their last use of the context) and a
+cell count (cells of accepted packets not yet released).
+
+* A packet whose flow is cached (a hit) never waits on a miss.
+* A miss takes the bucket's MSHR (one per bucket). Later packets of uncached
+  flows of that bucket park behind it in arrival order. When the parked
+  descriptor store is full the lookup stalls.
+* The MSHR reads the bucket, overlays the cached ways and the ways in the
+  write-back buffer (the on-chip copy is authoritative), reads the record of
+  a tag match and installs the flow in an unpinned way of the set (invalid
+  first, then SYN-only, then least recently used), writing back a dirty
+  victim. The waiting packets of that flow then replay in arrival order ahead
+  of any newer packet of the flow.
+* A SYN (SYN set, ACK clear) of an unknown flow takes a free way of its
+  bucket, else the oldest SYN-only way, whose flow is lost. At most two ways
+  of a bucket are SYN-only: with two already, the SYN takes the older. A
+  bucket with no free and no SYN-only way is full: with ``POLICY.fail_closed``
+  = 0 the packet is untracked (scanned from the start state as a flagged
+  restart on one of eight pseudo-directions chosen by the bucket's low bits,
+  and forwarded on its verdict), else it takes reason ``TABLE_FULL``.
+* A non-SYN segment of an unknown flow follows ``POLICY.midstream``: pick
+  up (the flow is installed as established with a flagged restart, and its
+  direction is synchronized from this segment), or reason ``MIDSTREAM``.
+* A new flow's record starts with a zero TCP part and both scan parts at
+  the start state of the current generation.
+* The table-clear command writes every bucket of the current
+  ``BUCKET_LOG2`` with zeros and invalidates the cache without write-back. It
+  must only be issued while disabled and idle.
+
+TCP classes
+-----------
+
+ndp_tcp reads and writes the TCP part of the cached record once per segment.
+Below, *d* is the segment's direction and *o* the other; N, W, and the flags
+are per direction; comparisons are modulo 2^32. The payload starts at
+sequence seq + SYN. A segment that is dropped or sent to the host changes no
+flow state. The rules apply in this order.
+
+#. Closed flow. A SYN without ACK is a new connection when its packet holds
+   the entry's only pin: both TCP parts are cleared, both directions'
+   ``scan_reset`` set, the state becomes SYN-only, and rule 3 applies. Any
+   other segment: ``CLOSED``.
+#. RST. Honoured when *d* is synchronized and seq = N[d], or when *d* is not
+   synchronized, ACK is set and ack = N[o]. An honoured RST is forwarded and
+   closes the flow. An RST with N[d] < seq <= W[d] is out of order (held).
+   Any other RST: ``RST_INEXACT``.
+#. SYN.
+
+   * The first SYN of a flow synchronizes *d*: N[d] = seq + 1 + len (+1 with
+     FIN), its port and window scale are kept, and W[d] is not yet valid.
+   * A SYN-ACK from the unsynchronized direction must acknowledge N[o], else
+     ``OUT_WINDOW``. It synchronizes *d* the same way and gives W[o] = ack +
+     window (unscaled). Window scaling is on for the flow only when both
+     SYNs carried the option; otherwise both shifts are 0.
+   * A SYN of a synchronized direction with seq + 1 = N[d] is a
+     retransmitted SYN and is forwarded with no state change.
+   * Every other SYN: ``SYN_EST``.
+
+#. A direction that is not synchronized in an established (picked-up) flow
+   is synchronized from its first segment (N[d] = seq). In a SYN-only flow a
+   non-SYN segment of an unsynchronized direction is ``OUT_WINDOW``.
+#. ACK check. With ACK set and *o* synchronized, ack must not be beyond N[o],
+   else ``OUT_WINDOW``.
+#. Sequence, with end = seq + len.
+
+   * seq = N[d]: in order. When W[d] is valid, end must not pass W[d], else
+     ``OUT_WINDOW``. When the segment carries data or FIN, the entry's cell
+     count plus the frame's cells must not exceed 256, else ``FLOW_CAP``. N[d]
+     advances to end (+1 with FIN). A data segment takes the lowest free
+     record slot, if any, with its start and length.
+   * A pure ACK (no data, no FIN) with seq != N[d]: forwarded with no
+     sequence change when seq is not beyond W[d] (or W[d] is not valid), else
+     ``OUT_WINDOW``. Pure ACKs are never held.
+   * N[d] < seq and end within W[d]: out of order, to be held until the gap
+     fills. The out-of-order table is not built yet, so these are dropped
+     with ``OOO_TABLE``.
+   * seq < N[d]: data below N. Retransmission verification is not built
+     yet, so every such segment is ``OVERLAP``.
+   * Otherwise ``OUT_WINDOW``.
+
+#. ACK processing, for accepted segments only (never for a retransmission):
+   W[o] = ack + (window << shift of *d*), *o*'s SYN becomes acknowledged,
+   every record of *o* that ends at or before ack is retired, and *o*'s FIN
+   is acknowledged when ack = N[o] after a FIN.
+#. State. SYN-only becomes established when both SYNs are acknowledged. A
+   flow closes when both FINs are acknowledged or on an honoured RST.
+
+Zero-payload segments that are forwarded still pass through their
+direction's queue, so they keep their order with the data.
+
+Scanning
+--------
+
+Image format
+~~~~~~~~~~~~
+
+The loader reads the image from ``IMAGE_BASE`` in 64-byte beats.
+
+.. list-table::
+   :header-rows: 1
+
+   * - beats
+     - content
+   * - 0
+     - header: [31:0] magic 32'h4E445046, [47:32] states (1..4,096), [55:48]
+       classes (1..32), [71:56] rules (0..1,024), [83:72] start state, other
+       bits zero
+   * - 1..4
+     - class map: byte *j* of beat *i* is the class of byte value 64 *i* + *j*
+       (low 5 bits)
+   * - 5..132
+     - accept table: 16-bit entry of state *s* at bits [16 (*s* mod 32) + 15 :
+       16 (*s* mod 32)] of beat 5 + *s* / 32; [9:0] first match-list index,
+       [14:10] number of rules
+   * - 133..164
+     - match list: 16-bit entry *e* at bits [16 (*e* mod 32) + 15 : ...] of
+       beat 133 + *e* / 32; [9:0] rule id, [11:10] action (0 alert, 1 drop,
+       2 block, 3 reset)
+   * - 165 + *s*
+     - transition row of state *s*: the 16-bit entry of class *c* at bits
+       [16 *c* + 15 : 16 *c*]; [11:0] next state, [15] next state accepting
+
+The DFA is unanchored: the image builder makes it so. Each loaded image
+advances the generation by one. A bad magic, a state count of 0 or above
+4,096, or an AXI error response sets ``STATUS.load_error`` and stops the load.
+
+Engines and verdicts
+~~~~~~~~~~~~~~~~~~~~
+
+An engine scans the payload bytes of a segment one a cycle. For each byte it
+takes the transition of the current state and the byte's class. When the new
+state is accepting, every rule of its match-list range matches at that byte,
+whose payload offset (from 0) is the match offset. Per packet the engine
+keeps the first four matches in byte order (match-list order within a
+byte), an overflow flag if there were more, the strongest action (reset,
+then block, then drop, then alert) and the first block or reset point (the
+sequence number of the byte that completed the match).
+
+* Alert: the packet is forwarded.
+* Drop: the packet is dropped with ``RULE``. The DFA state still advances
+  over it.
+* Block and reset: the packet is dropped with ``RULE`` and its direction is
+  blocked at the block point. A later packet of the direction with any byte
+  or its FIN at or past the block point is dropped with ``BLOCKED``, and is
+  not scanned.
+* Reset also sends the flow to closed and drops every later packet of both
+  directions with ``RESET_FLOW`` until the entry is refilled or a new
+  connection starts. RST generation is not built yet.
+
+The DFA state of a direction carries across its segments. A direction whose
+stored generation is older than the current one restarts at the start
+state, clears its records' current-generation bits, and raises a restart
+alert with its next packet. A midstream pickup starts as a flagged restart
+and raises a restart alert. Untracked packets each scan from the start
+state and raise none.
+
+Each in-order data segment that took a record slot has the CRC-32C
+(Castagnoli, reflected, initial value and final XOR 0xFFFFFFFF) of its
+payload and its start state stored in the record.
+
+Alerts
+------
+
+Every match raises one match alert (up to four a packet). A verdict with a
+flagged restart raises one restart alert. Alert beats are 128 bits; the
+fields are numeric values in ``tdata``.
+
+.. list-table:: Match alert
+   :header-rows: 1
+
+   * - beat
+     - bits
+     - field
+   * - 0
+     - [3:0]
+     - type = 1
+   * - 0
+     - [4], [5], [8:6]
+     - IPv6, direction bit, ingress port
+   * - 0
+     - [10:9], [11], [13:12]
+     - rule action, overflow, index of the match in the packet
+   * - 0
+     - [23:16], [33:24], [47:34]
+     - generation, rule id, payload offset of the match
+   * - 0
+     - [127:64]
+     - timestamp (cycles since reset)
+   * - 1
+     - [31:0], [47:32], [63:48]
+     - sequence of the packet's first payload byte, source port, destination port
+   * - 1
+     - [95:64]
+     - flow id
+   * - 2 (IPv4, last)
+     - [31:0], [63:32]
+     - source address, destination address
+   * - 2 (IPv6)
+     - [127:0]
+     - source address
+   * - 3 (IPv6, last)
+     - [127:0]
+     - destination address
+
+.. list-table:: Restart alert (one beat)
+   :header-rows: 1
+
+   * - bits
+     - field
+   * - [3:0]
+     - type = 2
+   * - [5], [8:6]
+     - direction bit, ingress port
+   * - [23:16]
+     - generation
+   * - [63:32]
+     - flow id
+   * - [127:64]
+     - timestamp
+
+Unused bits are zero. Addresses are those of the packet as sent, with the
+first address byte in the most significant byte. Alerts never stall the data
+path: an alert that finds no room is dropped and counted.
+
+Registers
+---------
+
+Registers are 32 bits at byte offsets. Reserved bits read 0. Unmapped
+addresses read 0 and ignore writes; every access gets an OKAY response.
+
+.. list-table::
+   :header-rows: 1
+
+   * - offset
+     - name
+     - access
+     - fields (reset value 0 unless given)
+   * - 0x000
+     - ``ID``
+     - RO
+     - 32'h4E445031
+   * - 0x004
+     - ``BUILD``
+     - RO
+     - [7:0] engines, [15:8] MSHRs, [16] small build
+   * - 0x008
+     - ``CTRL``
+     - RW
+     - [0] enable
+   * - 0x00C
+     - ``CMD``
+     - WO
+     - write 1 to start: [0] table clear, [1] image load, [2] counter snapshot
+   * - 0x010
+     - ``STATUS``
+     - RO
+     - [0] clear busy, [1] load busy, [2] image valid, [3] load error
+   * - 0x014
+     - ``FREE_CELLS``
+     - RO
+     - [11:0] free buffer cells
+   * - 0x018
+     - ``INT_STATUS``
+     - W1C
+     - [0] load done, [1] clear done, [2] alert lost, [3] load error
+   * - 0x01C
+     - ``INT_MASK``
+     - RW
+     - as ``INT_STATUS``
+   * - 0x020
+     - ``TTL_FLOOR``
+     - RW
+     - [7:0]
+   * - 0x024
+     - ``POLICY``
+     - RW
+     - [0] fail closed, [2:1] midstream (0 pick up, 1 drop, 2 host; drop or
+       host then follows ``CLASS_HOST`` bit 10)
+   * - 0x028
+     - ``BUCKET_LOG2``
+     - RW
+     - [4:0] log2 of the buckets in use (2 to the build's largest), reset 8
+   * - 0x02C
+     - ``QUANTUM``
+     - RW
+     - [15:0] payload bytes an engine serves a direction before it yields,
+       reset 2,048
+   * - 0x030, 0x034
+     - ``BUCKET_BASE``
+     - RW
+     - byte address [31:0], [39:32]
+   * - 0x038, 0x03C
+     - ``RECORD_BASE``
+     - RW
+     - byte address [31:0], [39:32]
+   * - 0x040, 0x044
+     - ``IMAGE_BASE``
+     - RW
+     - byte address [31:0], [39:32]
+   * - 0x048
+     - ``GENERATION``
+     - RO
+     - [7:0] advanced by each completed load
+   * - 0x04C
+     - ``START_STATE``
+     - RO
+     - [11:0] from the image header
+   * - 0x050
+     - ``TIME_PRESCALE``
+     - RW
+     - [15:0] cycles per time tick minus one, reset 16'hFFFF
+   * - 0x054
+     - ``TIMEOUT_EST``
+     - RW
+     - [15:0] ticks, reset 16'hFFFF
+   * - 0x058
+     - ``TIMEOUT_SYN``
+     - RW
+     - [15:0] ticks, reset 16'hFFFF
+   * - 0x05C
+     - ``TIMEOUT_CLOSED``
+     - RW
+     - [15:0] ticks, reset 16'hFFFF
+   * - 0x060
+     - ``CLASS_HOST``
+     - RW
+     - [22:0] one bit per reason code, 1 host, 0 drop
+   * - 0x080 + 4 *i*
+     - ``HASH_KEY[i]``, *i* = 0..9
+     - RW
+     - hash key bytes 4 *i* .. 4 *i* + 3, the first in [31:24]
+   * - 0x100 + 8 *k*
+     - ``COUNTER[k]`` low
+     - RO
+     - snapshot bits [31:0]
+   * - 0x104 + 8 *k*
+     - ``COUNTER[k]`` high
+     - RO
+     - snapshot bits [63:32]
+
+Counters are 64 bits and count from reset. A snapshot command copies all of
+them at once; reads return the last snapshot. Counter *k*: 0 frames taken, 1
+frames forwarded, 2 frames sent to the host, 3 alerts sent, 4 alerts lost,
+5 restarts, 6 cache hits, 7 misses, 8 + *r* frames dropped with reason *r*,
+32 + *r* frames sent to the host with reason *r*.
+
+The aging timeouts and ``TIME_PRESCALE`` set the last-seen time; the aging
+sweep that uses the timeouts is not built yet.
+
+Ordering and collisions
+-----------------------
+
+* Per flow direction, forwarded frames leave in the order in which ndp_tcp
+  accepted them. Frames of different flows, host frames and bypass frames
+  have no order against each other.
+* Packets of one flow keep their order through a miss: packets of an
+  uncached flow wait behind its bucket's miss and replay in arrival order
+  ahead of any newer packet of the flow.
+* Two packets of one flow in the lookup and TCP pipeline: the later one sees
+  every context write of the earlier one.
+* Two misses to one bucket: the second waits for the first's MSHR and is then
+  resolved from the MSHR's copy of the bucket, so two new flows never take
+  the same way.
+* A miss to a flow whose record is being written back takes the record from
+  the write-back buffer; a bucket read waits for any write to the same bucket
+  in flight.
+* A cache entry is filled or written back only while no packet pins it. Two
+  operations on one entry in one cycle (a TCP write, a scan-part store, a
+  pin release) touch different fields and all take effect.
+* At most one engine holds a flow direction. The engine stores the scan part,
+  then hands over its last verdict, then releases the direction, so the next
+  engine loads the stored state and its verdicts follow.
+* A buffer cell is either free or in exactly one frame's chain; a frame's
+  cells return to the free list after its last egress beat or at its drop.
+* A reset verdict and later verdicts of the reverse direction: every verdict
+  of either direction decided after the reset verdict is dropped; verdicts
+  decided before it stand.
+* Two table-clear or image-load commands: a command written while the same
+  command is busy is ignored.
+
+Access budget
+-------------
+
+Minimum-size frames arrive every 5.4 cycles in the large build. The accesses
+per packet to each per-entry array are:
+
+.. list-table::
+   :header-rows: 1
+
+   * - array
+     - accesses per packet
+     - kind
+   * - on-chip tags
+     - 1 read (lookup), 1 write (last seen, LRU)
+     - one-read-one-write
+   * - pin counts
+     - 1 increment (lookup), 1 decrement (verdict)
+     - flops
+   * - cell counts
+     - 1 add (TCP accept), 1 subtract (verdict)
+     - flops
+   * - record store
+     - 1 TCP read (lookup), 1 TCP write, 1 scan load, 1 scan store (the last
+       two once per service period of a direction)
+     - single-port banks per field group
+   * - queue head, tail, count
+     - 1 enqueue, 1 dequeue, in separate arrays
+     - flops or one-read-one-write
+
+Limits
+------
+
+* Order is not kept across the moment an untracked flow becomes tracked.
+* Where a retransmission covers a record with no following record and does
+  not end at N, only its CRC can be compared.
+* Software must not load more images than the generation counter counts
+  (256) within one flow idle timeout.
