@@ -1,0 +1,114 @@
+import argparse
+import csv
+import pathlib
+import re
+import subprocess
+
+ROOT = pathlib.Path(__file__).resolve().parents[2]
+TABLE = ROOT / "dv" / "mutants" / "table.csv"
+UNITS = ["parse", "pbuf", "flow", "tcp", "disp", "scan", "act", "regs"]
+FIELDS = ["id", "unit", "file", "line", "kind", "old", "new", "test"]
+
+# FAULT OPERATORS, first match wins
+OPERATORS = [
+    (r"==", "!="),
+    (r"!=", "=="),
+    (r"&&", "||"),
+    (r"\|\|", "&&"),
+    (r"<=(?=[^=])", "<"),
+    (r"(?<![<=!>])<(?![<=])", "<="),
+    (r"(?<![-=>])>(?![>=])", ">="),
+    (r"\+ 1\b", "+ 2"),
+    (r"- 1\b", "- 2"),
+    (r"1'b1", "1'b0"),
+    (r"1'b0", "1'b1"),
+    (r"\bif \(", "if (!"),
+    (r"~", ""),
+]
+
+CONTROL = re.compile(r"\b(if|case|valid|ready|state|busy|full|empty|grant|last|start|done)\b")
+
+# Tests that catch faults in each unit, by default the top-level smoke test.
+DEFAULT_TEST = {
+    "flow": "unit:flow",
+    "scan": "unit:scan",
+}
+
+
+def candidate_lines(unit):
+    found = []
+    for path in sorted((ROOT / "rtl" / unit).glob("*.sv")):
+        for number, text in enumerate(path.read_text().splitlines(), start=1):
+            code = text.split("//")[0]
+            if not code.strip() or code.strip().startswith(("module", "import", "input", "output", "parameter", "localparam", "logic", "typedef", "`")):
+                continue
+            if "assert" in code or "$" in code:
+                continue
+            for pattern, _ in OPERATORS:
+                if re.search(pattern, code):
+                    kind = "control" if CONTROL.search(code) else "data"
+                    found.append((path.relative_to(ROOT).as_posix(), number, kind, code.rstrip()))
+                    break
+    return found
+
+
+def shuffled(items, seed):
+    lines = "\n".join(f"{i}" for i in range(len(items)))
+    source = subprocess.run(["bash", "-c", f"shuf --random-source=<(yes {seed})"],
+                            input=lines, capture_output=True, text=True, check=True)
+    return [items[int(i)] for i in source.stdout.split()]
+
+
+def mutate(code):
+    for pattern, replacement in OPERATORS:
+        if re.search(pattern, code):
+            return re.sub(pattern, replacement, code, count=1)
+    return None
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--count", type=int, default=30)
+    parser.add_argument("--seed", default="ndp")
+    args = parser.parse_args()
+
+    rows = []
+    if TABLE.exists():
+        with TABLE.open() as handle:
+            rows = list(csv.DictReader(handle))
+    taken = {(row["file"], row["line"]) for row in rows}
+
+    pools = {"control": [], "data": []}
+    for unit in UNITS:
+        for item in candidate_lines(unit):
+            if (item[0], str(item[1])) not in taken:
+                pools[item[2]].append((unit,) + item)
+    wanted = {"control": args.count // 2, "data": args.count - args.count // 2}
+
+    next_id = len(rows)
+    for kind, pool in pools.items():
+        # spread the draw across units: round robin over the shuffled pool
+        by_unit = {}
+        for item in shuffled(pool, f"{args.seed}-{kind}"):
+            by_unit.setdefault(item[0], []).append(item)
+        picked = []
+        while len(picked) < wanted[kind] and any(by_unit.values()):
+            for unit in UNITS:
+                if by_unit.get(unit) and len(picked) < wanted[kind]:
+                    picked.append(by_unit[unit].pop(0))
+        for unit, file, line, _, code in picked:
+            new = mutate(code)
+            rows.append({"id": f"M{next_id:02d}", "unit": unit, "file": file, "line": str(line),
+                         "kind": kind, "old": code.strip(), "new": new.strip(),
+                         "test": DEFAULT_TEST.get(unit, "top:test_smoke")})
+            next_id += 1
+
+    with TABLE.open("w", newline="") as handle:
+        writer = csv.DictWriter(handle, fieldnames=FIELDS)
+        writer.writeheader()
+        writer.writerows(rows)
+    print(f"{len(rows)} mutants in {TABLE.relative_to(ROOT)}")
+
+
+if __name__ == "__main__":
+    main()

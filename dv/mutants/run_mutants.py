@@ -1,0 +1,83 @@
+import argparse
+import csv
+import pathlib
+import shutil
+import subprocess
+import sys
+
+ROOT = pathlib.Path(__file__).resolve().parents[2]
+TABLE = ROOT / "dv" / "mutants" / "table.csv"
+CI_UNITS = ROOT / "dv" / "mutants" / "ci_units.txt"
+WORK = ROOT / "build" / "mutants"
+
+
+def ci_units():
+    units = []
+    for text in CI_UNITS.read_text().splitlines():
+        text = text.split("#")[0].strip()
+        if text:
+            units.append(text)
+    return units
+
+
+def test_command(test):
+    scope, name = test.split(":", 1)
+    if scope == "unit":
+        return [sys.executable, "dv/run.py", "--unit", name, "--build", "small"]
+    return [sys.executable, "dv/run.py", "--build", "small", "--test", name]
+
+
+def run_one(row):
+    copy = WORK / row["id"]
+    if copy.exists():
+        shutil.rmtree(copy)
+    copy.mkdir(parents=True)
+    for folder in ("rtl", "dv"):
+        shutil.copytree(ROOT / folder, copy / folder, ignore=shutil.ignore_patterns("__pycache__"))
+
+    # APPLY THE FAULT
+    path = copy / row["file"]
+    lines = path.read_text().splitlines(keepends=True)
+    index = int(row["line"]) - 1
+    if index >= len(lines) or row["old"] not in lines[index]:
+        return "line gone"
+    lines[index] = lines[index].replace(row["old"], row["new"], 1)
+    path.write_text("".join(lines))
+
+    result = subprocess.run(test_command(row["test"]), cwd=copy, capture_output=True, text=True)
+    log = copy / "run.log"
+    log.write_text(result.stdout + result.stderr)
+    if "BUILD FAILED" in result.stdout:
+        return "build error"
+    return "killed" if result.returncode != 0 else "survived"
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--all", action="store_true", help="every row, not only the CI units")
+    args = parser.parse_args()
+
+    with TABLE.open() as handle:
+        rows = list(csv.DictReader(handle))
+    units = None if args.all else set(ci_units())
+    chosen = [row for row in rows if units is None or row["unit"] in units]
+    if not chosen:
+        print("mutants: no unit has joined CI yet")
+        print("0 passed, 0 failed")
+        return 0
+
+    killed = 0
+    failed = 0
+    for row in chosen:
+        outcome = run_one(row)
+        print(f"{row['id']} {row['unit']} {row['file']}:{row['line']} {outcome}")
+        if outcome == "killed":
+            killed += 1
+        else:
+            failed += 1
+    print(f"{killed} passed, {failed} failed")
+    return 1 if failed else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())

@@ -1,0 +1,23 @@
+// Valid/ready rules of one channel.
+module ndp_chk_hs #(
+  parameter int WIDTH = 1
+) (
+  input logic             clk,
+  input logic             rst_n,
+  input logic             valid,
+  input logic             ready,
+  input logic [WIDTH-1:0] data
+);
+
+  // HOLD UNTIL TAKEN
+  a_valid_hold :
+  assert property (@(posedge clk) disable iff (!rst_n) valid && !ready |=> valid);
+
+  a_data_stable :
+  assert property (@(posedge clk) disable iff (!rst_n) valid && !ready |=> $stable(data));
+
+  // KNOWN CONTROL
+  a_valid_known :
+  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(valid));
+
+endmodule
