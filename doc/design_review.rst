@@ -172,3 +172,68 @@ known issues, and the test is in the test plan.
      - The end of the last forwarded segment only moves forward and is
        loaded from the record's N at a fill.
      - ndp_act per-entry state; RST generation not built yet.
+
+Review of the plan changes
+--------------------------
+
+The changes behind P1, P3 and P4 (32-byte tags with absolute record starts,
+the new-connection rule, and the fill notice to ndp_act) were reviewed by a
+reviewer who had only the requirements, the plan and a note of the changes.
+The bit counts, IPv4 aliasing, sequence wrap of absolute starts and the
+write-back race with two-beat bucket reads held.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 40 8 30 17
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - C1
+     - Two-beat buckets make a random SYN's miss two read beats. At 30%
+       random SYNs the misses need about 11% of the read beats during a
+       swap, but 256 staged rows leave about 6%, so misses back up behind the
+       loader and established flows stall.
+     - major
+     - The loader stages at least 640 rows before it pauses the engines,
+       and the parked descriptor store holds the backlog.
+     - Not built yet (swap under traffic); staging figure in the
+       specification.
+   * - C2
+     - The end of the last forwarded segment loaded from a cleared N at a new
+       flow's fill stays at 0 for half of all initial sequence numbers, and
+       a quick reconnect keeps the old connection's value.
+     - major
+     - ndp_act keeps a valid bit per direction, set only from a synchronized
+       direction's N at a fill or by a forwarded segment, and cleared by a
+       new connection. Without it the RST uses the offending packet's own
+       sequence or ACK.
+     - ndp_act per-direction valid bit; RST generation not built yet.
+   * - C3
+     - The pin can be released before the two RSTs are built, and a refill
+       in between would give them the new flow's values.
+     - minor
+     - The reset request copies the sequence values and the return port when
+       the reset is decided.
+     - Not built yet (RST generation).
+   * - C4
+     - Held segments of a flow closed by an RST keep their pins until the
+       hold timeout, so a reconnect on the same tuple is refused.
+     - minor
+     - A flow's held segments are freed when it closes.
+     - Not built yet (held segments).
+   * - C5
+     - The reverse direction's first job after a new connection cleared the
+       reset bit while older packets of that direction were still queued.
+     - minor
+     - Only the new connection's SYN job clears the reset bit.
+     - ndp_act rule; reconnect test in the test plan.
+   * - C6
+     - IPv6 flows of one bucket whose keys differ only in the bits kept in
+       the record make a miss read up to ten beats.
+     - minor
+     - Accepted: it needs a chosen hash collision under a secret key. The
+       cost is bounded by four record reads.
+     - Listed in the known issues.
