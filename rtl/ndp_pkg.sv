@@ -299,7 +299,8 @@ package ndp_pkg;
   // ENTRY FILLED (ndp_flow to ndp_act, no backpressure)
   typedef struct packed {
     logic [ENTRY_W-1:0] entry;
-    logic [1:0][31:0]   nxt;      // N of each direction from the record
+    logic [1:0]         nxt_valid; // direction synchronized in the record
+    logic [1:0][31:0]   nxt;       // N of each direction from the record
   } fill_t;
 
   // RESET-FLOW COMMAND (ndp_act to ndp_tcp through ndp_flow)
@@ -449,9 +450,7 @@ package ndp_pkg;
 
   // sequence a is before b, modulo 2^32
   function automatic logic seq_lt(input logic [31:0] a, input logic [31:0] b);
-    logic [31:0] diff;
-    diff = a - b;
-    return diff[31];
+    return 1'((a - b) >> 31);
   endfunction
 
   function automatic logic seq_le(input logic [31:0] a, input logic [31:0] b);

@@ -1,0 +1,592 @@
+// Verdict execution: frame fate, pin release, reset state, egress and alerts.
+module ndp_act
+  import ndp_pkg::*;
+(
+    input  logic                     clk,
+    input  logic                     rst_n,
+    /* verilator lint_off UNUSEDSIGNAL */
+    // Only the class policy bits are used here.
+    input  cfg_t                     cfg,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  logic              [63:0] timestamp,
+    input  logic                     fill_valid,
+    input  fill_t                    fill,
+           ndp_hs_if.dst             verdict,
+           ndp_hs_if.dst             parse_cmd,
+           ndp_hs_if.dst             tcp_cmd,
+           ndp_pbuf_rd_if.src        egress_rd,
+           ndp_pbuf_rd_if.src        hdr_rd,
+           ndp_hs_if.src             free,
+           ndp_hs_if.src             pin_rel,
+           ndp_hs_if.src             reset_cmd,
+           ndp_axis_if.src           tx,
+           ndp_axis_if.src           alert,
+    output logic                     tx_frame_evt,
+    output logic                     tx_host_evt,
+    output logic                     drop_evt,
+    output reason_e                  drop_reason,
+    output logic                     host_evt,
+    output reason_e                  host_reason,
+    output logic                     alert_evt,
+    output logic                     alert_lost_evt
+);
+
+  localparam int SOURCES = 3;
+  localparam int SRC_VERDICT = 0;
+  localparam int SRC_TCP = 1;
+  localparam int SRC_PARSE = 2;
+  localparam int PIN_DEPTH = 4;
+  localparam int DROP_DEPTH = 4;
+  localparam int HDR_DEPTH = 4;
+  localparam int PIN_CNT_W = $clog2(PIN_DEPTH + 1);
+  localparam int DROP_CNT_W = $clog2(DROP_DEPTH + 1);
+  localparam logic [PIN_CNT_W-1:0] PIN_FULL = PIN_CNT_W'(PIN_DEPTH);
+  localparam logic [DROP_CNT_W-1:0] DROP_FULL = DROP_CNT_W'(DROP_DEPTH);
+  localparam int ADDR_BITS = 256;
+  localparam int PORT_BITS = 32;
+  localparam logic [2:0] MATCH_LIMIT = 3'(MAX_MATCHES);
+  localparam logic [PORT_W-1:0] PAIR_BIT = 1;  // inline ports pair as 0-1, 2-3, 4-5, 6-7
+
+  typedef enum logic [1:0] {
+    FATE_FORWARD = 2'd0,
+    FATE_HOST    = 2'd1,
+    FATE_DROP    = 2'd2
+  } fate_e;
+
+  // One decision, from a verdict or a frame command
+  typedef struct packed {
+    logic                     from_verdict;
+    logic                     tracked;        // verdict of a tracked job
+    logic                     pinned;
+    logic                     fresh;
+    logic                     reset_rule;     // matched with a reset action
+    verdict_e                 verdict;
+    reason_e                  reason;
+    logic [CELL_W-1:0]        handle;
+    logic [LEN_W-1:0]         frame_len;
+    logic [FRAME_CELLS_W-1:0] cells_sub;
+    logic [PORT_W-1:0]        port;
+    logic [ENTRY_W-1:0]       entry;
+    logic                     dir;
+    logic                     fin;
+    logic [31:0]              seq;
+    logic [LEN_W-1:0]         pay_len;
+    logic [31:0]              seg_end;
+    logic                     restart_alert;
+    logic [2:0]               n_match;
+    logic                     overflow;
+    match_t [MAX_MATCHES-1:0] match;
+    logic [GEN_W-1:0]         gen;
+    logic [FLOW_ID_W-1:0]     flow_id;
+    logic                     is_v6;
+    logic [7:0]               l3_off;
+    logic [OFF_W-1:0]         l4_off;
+  } item_t;
+
+  /* verilator lint_off UNUSEDSIGNAL */
+  // Ordering and record fields of the job are not needed to act on it.
+  verdict_t                       verdict_in;
+  /* verilator lint_on UNUSEDSIGNAL */
+  frame_cmd_t                     parse_in;
+  frame_cmd_t                     tcp_in;
+  item_t                          verdict_item;
+  item_t                          parse_item;
+  item_t                          tcp_item;
+
+  logic       [      SOURCES-1:0] source_req;
+  logic       [      SOURCES-1:0] source_grant;
+  item_t                          source_item;
+  logic                           source_take;
+
+  logic                           pick_valid;
+  logic                           pick_ready;
+  item_t                          pick;
+  logic                           pick_hdr;
+  logic                           pick_hdr_sent;
+  logic                           pick_go;
+  logic                           hdr_job_ready;
+
+  logic                           look_valid;
+  logic                           look_ready;
+  item_t                          look;
+  logic                           look_go;
+  logic                           look_flag;
+
+  logic                           commit_valid;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // Header offsets and segment lengths are spent in the earlier stages.
+  item_t                          commit;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic                           commit_flag;
+  logic                           commit_rst_sent;
+  logic                           commit_hdr;
+  logic                           commit_fire;
+  logic                           commit_alert;
+  logic                           flow_reset;
+  logic                           send_reset;
+  fate_e                          fate;
+  reason_e                        fate_reason;
+  logic                           seg_update;
+  logic       [              7:0] egress_user;
+
+  logic       [CACHE_ENTRIES-1:0] reset_flag;
+  logic                           flag_we;
+  logic                           flag_value;
+
+  logic                           hdr_rec_valid;
+  logic       [    ADDR_BITS-1:0] hdr_addr;
+  logic       [    PORT_BITS-1:0] hdr_ports;
+  logic                           egress_ready;
+  logic                           drop_ready;
+  logic                           pin_ready;
+  logic                           seg_ready;
+  logic                           alert_job_ready;
+  logic       [              2:0] alert_records;
+  logic       [              2:0] lost_add;
+
+  logic                           drop_free_valid;
+  logic       [       CELL_W-1:0] drop_free_handle;
+  logic                           egress_free_valid;
+  logic       [       CELL_W-1:0] egress_free_handle;
+  logic       [              1:0] free_req;
+  logic       [              1:0] free_grant;
+  logic                           free_load;
+  logic                           free_valid_q;
+  logic       [       CELL_W-1:0] free_handle_q;
+  pin_rel_t                       pin_in;
+  reset_cmd_t                     reset_out;
+  pin_rel_t                       pin_out;
+  logic       [    PIN_CNT_W-1:0] pin_count;
+  logic       [   DROP_CNT_W-1:0] drop_count;
+
+  // CLASS POLICY
+  // Closed, cap, out-of-order, rule, blocked and reset-flow frames are always
+  // dropped, whatever their host bit says.
+  function automatic logic to_host(input logic [REASONS-1:0] class_host, input reason_e reason);
+    if (reason >= RSN_CLOSED && reason <= RSN_RESET_FLOW) begin
+      return 1'b0;
+    end
+    if (int'(reason) >= REASONS) begin
+      return 1'b0;
+    end
+    return class_host[reason];
+  endfunction
+
+  // INPUT ITEMS
+  assign verdict_in = verdict.data;
+  assign parse_in   = parse_cmd.data;
+  assign tcp_in     = tcp_cmd.data;
+
+  always_comb begin
+    verdict_item = '0;
+    verdict_item.from_verdict = 1'b1;
+    verdict_item.tracked = !verdict_in.job.pseudo;
+    verdict_item.pinned = !verdict_in.job.pseudo;
+    // Only the new connection's own SYN clears the reset bit; the reverse
+    // direction's first job may still have older packets queued ahead of it.
+    verdict_item.fresh = verdict_in.job.fresh && verdict_in.job.flags[TCP_SYN];
+    verdict_item.reset_rule = verdict_in.matched && (verdict_in.action == RA_RESET);
+    verdict_item.verdict = verdict_in.verdict;
+    verdict_item.reason = verdict_in.reason;
+    verdict_item.handle = verdict_in.job.handle;
+    verdict_item.frame_len = verdict_in.job.frame_len;
+    verdict_item.cells_sub = verdict_in.job.counted ? verdict_in.job.cells : '0;
+    verdict_item.port = verdict_in.job.port;
+    verdict_item.entry = verdict_in.job.entry;
+    verdict_item.dir = verdict_in.job.dir;
+    verdict_item.fin = verdict_in.job.flags[TCP_FIN];
+    verdict_item.seq = verdict_in.job.seq;
+    verdict_item.pay_len = verdict_in.job.pay_len;
+    verdict_item.restart_alert = verdict_in.restarted && (verdict_in.job.kind != SK_RESTART);
+    verdict_item.n_match = (verdict_in.n_match > MATCH_LIMIT) ? MATCH_LIMIT : verdict_in.n_match;
+    verdict_item.overflow = verdict_in.overflow;
+    verdict_item.match = verdict_in.match;
+    verdict_item.gen = verdict_in.gen;
+    verdict_item.flow_id = verdict_in.job.flow_id;
+    verdict_item.is_v6 = verdict_in.job.is_v6;
+    verdict_item.l3_off = verdict_in.job.l3_off;
+    verdict_item.l4_off = verdict_in.job.l4_off;
+  end
+
+  function automatic item_t cmd_item(input frame_cmd_t cmd);
+    item_t item;
+    item           = '0;
+    item.pinned    = cmd.pinned;
+    item.verdict   = cmd.bypass ? VD_FORWARD : VD_CLASS;
+    item.reason    = cmd.bypass ? RSN_NONE : cmd.reason;
+    item.handle    = cmd.handle;
+    item.frame_len = cmd.frame_len;
+    item.cells_sub = cmd.counted ? cmd.cells : '0;
+    item.port      = cmd.port;
+    item.entry     = cmd.entry;
+    return item;
+  endfunction
+
+  assign parse_item              = cmd_item(parse_in);
+  assign tcp_item                = cmd_item(tcp_in);
+
+  // SOURCE ARBITRATION
+  assign source_req[SRC_VERDICT] = verdict.valid;
+  assign source_req[SRC_TCP]     = tcp_cmd.valid;
+  assign source_req[SRC_PARSE]   = parse_cmd.valid;
+
+  ndp_rr_arb #(
+      .N(SOURCES)
+  ) u_source_arb (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .req    (source_req),
+      .advance(pick_ready),
+      .grant  (source_grant)
+  );
+
+  assign verdict.ready   = pick_ready && source_grant[SRC_VERDICT];
+  assign tcp_cmd.ready   = pick_ready && source_grant[SRC_TCP];
+  assign parse_cmd.ready = pick_ready && source_grant[SRC_PARSE];
+  assign source_take     = pick_ready && (|source_req);
+
+  always_comb begin
+    case (1'b1)
+      source_grant[SRC_VERDICT]: source_item = verdict_item;
+      source_grant[SRC_TCP]:     source_item = tcp_item;
+      default:                   source_item = parse_item;
+    endcase
+  end
+
+  // PICK STAGE
+  // A frame with match alerts has its header read requested here, two stages
+  // ahead of the commit that needs it.
+  assign pick_hdr   = pick.from_verdict && (pick.n_match != '0);
+  assign pick_go    = pick_valid && look_ready && (!pick_hdr || pick_hdr_sent || hdr_job_ready);
+  assign pick_ready = !pick_valid || pick_go;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      pick_valid    <= 1'b0;
+      pick_hdr_sent <= 1'b0;
+    end else begin
+      if (source_take) begin
+        pick_valid <= 1'b1;
+      end else if (pick_go) begin
+        pick_valid <= 1'b0;
+      end
+      if (source_take) begin
+        pick_hdr_sent <= 1'b0;
+      end else if (pick_valid && pick_hdr && hdr_job_ready) begin
+        pick_hdr_sent <= 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (source_take) begin
+      pick <= source_item;
+    end
+  end
+
+  // LOOK STAGE
+  // The reset flag is read here. A flag written by the commit or cleared by a
+  // fill in the same cycle is forwarded.
+  assign look_go    = look_valid && (!commit_valid || commit_fire);
+  assign look_ready = !look_valid || look_go;
+
+  always_comb begin
+    if (!look.tracked) begin
+      look_flag = 1'b0;
+    end else if (fill_valid && fill.entry == look.entry) begin
+      look_flag = 1'b0;
+    end else if (flag_we && commit.entry == look.entry) begin
+      look_flag = flag_value;
+    end else begin
+      look_flag = reset_flag[look.entry];
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      look_valid <= 1'b0;
+    end else if (pick_go) begin
+      look_valid <= 1'b1;
+    end else if (look_go) begin
+      look_valid <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (pick_go) begin
+      look         <= pick;
+      look.seg_end <= pick.seq + 32'(pick.pay_len) + 32'(pick.fin);
+    end
+  end
+
+  // DECISION
+  always_comb begin
+    flow_reset  = commit.tracked && commit_flag && !commit.fresh;
+    send_reset  = commit.tracked && commit.reset_rule && !flow_reset;
+    fate        = FATE_DROP;
+    fate_reason = commit.reason;
+    if (flow_reset) begin
+      fate_reason = RSN_RESET_FLOW;
+    end else if (commit.reset_rule) begin
+      fate_reason = (commit.verdict == VD_DROP) ? commit.reason : RSN_RULE;
+    end else begin
+      case (commit.verdict)
+        VD_FORWARD: begin
+          fate        = FATE_FORWARD;
+          fate_reason = RSN_NONE;
+        end
+        VD_DROP:  fate = FATE_DROP;
+        VD_CLASS: fate = to_host(cfg.class_host, commit.reason) ? FATE_HOST : FATE_DROP;
+        default:  fate = FATE_DROP;
+      endcase
+    end
+    if (fate == FATE_HOST) begin
+      egress_user = {commit.port, fate_reason};
+    end else begin
+      egress_user = {commit.port ^ PAIR_BIT, RSN_NONE};
+    end
+  end
+
+  assign commit_hdr = commit.from_verdict && (commit.n_match != '0);
+  assign commit_alert = (commit.n_match != '0) || commit.restart_alert;
+  assign alert_records = commit.n_match + 3'(commit.restart_alert);
+  assign seg_update = commit.tracked && (fate == FATE_FORWARD);
+
+  // COMMIT STAGE
+  // Every effect of a decision takes place in one cycle, once each queue it
+  // needs has room. A reset command must be taken before the pin is released,
+  // so the commit waits for it.
+  assign commit_fire = commit_valid &&
+                       (!commit_hdr || hdr_rec_valid) &&
+                       (!send_reset || commit_rst_sent) &&
+                       (!commit.pinned || pin_ready) &&
+                       ((fate == FATE_DROP) ? drop_ready : egress_ready) &&
+                       (!seg_update || seg_ready);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      commit_valid    <= 1'b0;
+      commit_rst_sent <= 1'b0;
+    end else begin
+      if (look_go) begin
+        commit_valid <= 1'b1;
+      end else if (commit_fire) begin
+        commit_valid <= 1'b0;
+      end
+      if (look_go) begin
+        commit_rst_sent <= 1'b0;
+      end else if (reset_cmd.valid && reset_cmd.ready) begin
+        commit_rst_sent <= 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (look_go) begin
+      commit      <= look;
+      commit_flag <= look_flag;
+    end
+  end
+
+  // RESET FLAGS
+  // A fill wins over a commit to the same entry, which cannot happen while
+  // the entry is pinned.
+  assign flag_we    = commit_fire && commit.tracked && (commit.fresh || send_reset);
+  assign flag_value = send_reset;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      reset_flag <= '0;
+    end else begin
+      if (flag_we) begin
+        reset_flag[commit.entry] <= flag_value;
+      end
+      if (fill_valid) begin
+        reset_flag[fill.entry] <= 1'b0;
+      end
+    end
+  end
+
+  // RESET COMMAND
+  assign reset_cmd.valid = commit_valid && send_reset && !commit_rst_sent;
+  assign reset_out       = '{entry: commit.entry, dir: commit.dir};
+  assign reset_cmd.data  = reset_out;
+
+  // PIN RELEASE
+  // Room is judged from the count alone, so no ready from outside the unit
+  // reaches the commit.
+  assign pin_ready       = (pin_count != PIN_FULL);
+  assign pin_in          = '{entry: commit.entry, cells_sub: commit.cells_sub};
+
+  /* verilator lint_off PINCONNECTEMPTY */
+  ndp_fifo #(
+      .WIDTH($bits(pin_rel_t)),
+      .DEPTH(PIN_DEPTH)
+  ) u_pin_fifo (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (commit_fire && commit.pinned),
+      .in_ready (),
+      .in_data  (pin_in),
+      .out_valid(pin_rel.valid),
+      .out_ready(pin_rel.ready),
+      .out_data (pin_out),
+      .count    (pin_count)
+  );
+  /* verilator lint_on PINCONNECTEMPTY */
+
+  assign pin_rel.data = pin_out;
+
+  // HEADER READS
+  ndp_act_hdr #(
+      .DEPTH(HDR_DEPTH)
+  ) u_hdr (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .job_valid (pick_valid && pick_hdr && !pick_hdr_sent),
+      .job_ready (hdr_job_ready),
+      .job_handle(pick.handle),
+      .job_is_v6 (pick.is_v6),
+      .job_l3_off(pick.l3_off),
+      .job_l4_off(pick.l4_off),
+      .rd        (hdr_rd),
+      .rec_valid (hdr_rec_valid),
+      .rec_ready (commit_fire && commit_hdr),
+      .rec_addr  (hdr_addr),
+      .rec_ports (hdr_ports)
+  );
+
+  // SEGMENT ENDS
+  ndp_act_segend u_segend (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .fill_valid(fill_valid),
+      .fill      (fill),
+      .upd_valid (commit_fire && seg_update),
+      .upd_ready (seg_ready),
+      .upd_entry (commit.entry),
+      .upd_dir   (commit.dir),
+      .upd_end   (commit.seg_end),
+      .upd_fresh (commit.fresh)
+  );
+
+  // EGRESS
+  ndp_act_egress u_egress (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .in_valid    (commit_fire && (fate != FATE_DROP)),
+      .in_ready    (egress_ready),
+      .in_handle   (commit.handle),
+      .in_frame_len(commit.frame_len),
+      .in_host     (fate == FATE_HOST),
+      .in_user     (egress_user),
+      .rd          (egress_rd),
+      .tx          (tx),
+      .free_valid  (egress_free_valid),
+      .free_ready  (free_load && free_grant[1]),
+      .free_handle (egress_free_handle),
+      .tx_frame_evt(tx_frame_evt),
+      .tx_host_evt (tx_host_evt)
+  );
+
+  // DROPPED CHAINS
+  assign drop_ready = (drop_count != DROP_FULL);
+  /* verilator lint_off PINCONNECTEMPTY */
+  ndp_fifo #(
+      .WIDTH(CELL_W),
+      .DEPTH(DROP_DEPTH)
+  ) u_drop_fifo (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (commit_fire && (fate == FATE_DROP)),
+      .in_ready (),
+      .in_data  (commit.handle),
+      .out_valid(drop_free_valid),
+      .out_ready(free_load && free_grant[0]),
+      .out_data (drop_free_handle),
+      .count    (drop_count)
+  );
+  /* verilator lint_on PINCONNECTEMPTY */
+
+  // FREE PORT
+  // The merged request is registered, so the handle offered never changes
+  // while it waits.
+  assign free_req  = {egress_free_valid, drop_free_valid};
+  assign free_load = (!free_valid_q || free.ready) && (|free_req);
+
+  ndp_rr_arb #(
+      .N(2)
+  ) u_free_arb (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .req    (free_req),
+      .advance(free_load),
+      .grant  (free_grant)
+  );
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      free_valid_q <= 1'b0;
+    end else if (free_load) begin
+      free_valid_q <= 1'b1;
+    end else if (free.ready) begin
+      free_valid_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (free_load) begin
+      free_handle_q <= free_grant[0] ? drop_free_handle : egress_free_handle;
+    end
+  end
+
+  assign free.valid = free_valid_q;
+  assign free.data  = free_handle_q;
+
+  // ALERTS
+  assign lost_add   = (commit_fire && commit_alert && !alert_job_ready) ? alert_records : 3'd0;
+
+  ndp_act_alert u_alert (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .job_valid     (commit_fire && commit_alert && alert_job_ready),
+      .job_ready     (alert_job_ready),
+      .job_restart   (commit.restart_alert),
+      .job_n_match   (commit.n_match),
+      .job_overflow  (commit.overflow),
+      .job_match     (commit.match),
+      .job_is_v6     (commit.is_v6),
+      .job_dir       (commit.dir),
+      .job_port      (commit.port),
+      .job_gen       (commit.gen),
+      .job_seq       (commit.seq),
+      .job_flow_id   (commit.flow_id),
+      .job_time      (timestamp),
+      .job_addr      (hdr_addr),
+      .job_ports     (hdr_ports),
+      .lost_add      (lost_add),
+      .alert         (alert),
+      .alert_evt     (alert_evt),
+      .alert_lost_evt(alert_lost_evt)
+  );
+
+  // FRAME EVENTS
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      drop_evt    <= 1'b0;
+      host_evt    <= 1'b0;
+      drop_reason <= RSN_NONE;
+      host_reason <= RSN_NONE;
+    end else begin
+      drop_evt <= commit_fire && (fate == FATE_DROP);
+      host_evt <= commit_fire && (fate == FATE_HOST);
+      if (commit_fire && fate == FATE_DROP) begin
+        drop_reason <= fate_reason;
+      end
+      if (commit_fire && fate == FATE_HOST) begin
+        host_reason <= fate_reason;
+      end
+    end
+  end
+
+endmodule

@@ -1,0 +1,156 @@
+// End of the last forwarded segment per cache entry and direction.
+module ndp_act_segend
+  import ndp_pkg::*;
+#(
+    parameter int DEPTH = 2
+) (
+    input  logic                clk,
+    input  logic                rst_n,
+    input  logic                fill_valid,
+    input  fill_t               fill,
+    input  logic                upd_valid,
+    output logic                upd_ready,
+    input  logic  [ENTRY_W-1:0] upd_entry,
+    input  logic                upd_dir,
+    input  logic  [       31:0] upd_end,
+    input  logic                upd_fresh    // new connection: load, do not compare
+);
+
+  typedef struct packed {
+    logic [ENTRY_W-1:0] entry;
+    logic               dir;
+    logic [31:0]        seg_end;
+    logic               fresh;
+  } upd_t;
+
+  typedef struct packed {
+    logic [1:0]       valid;
+    logic [1:0][31:0] seg_end;
+  } word_t;
+
+  upd_t                upd_in;
+  upd_t                head;
+  logic                head_valid;
+  logic                head_take;
+
+  logic                stage_valid;
+  logic                stage_first;
+  upd_t                stage;
+  word_t               stage_old;
+  word_t               old_word;
+  word_t               new_word;
+  logic                stage_hit;
+  logic                stage_write;
+  logic                stage_done;
+
+  logic                ram_we;
+  logic  [ENTRY_W-1:0] ram_waddr;
+  word_t               ram_wdata;
+  logic  [$bits(word_t)-1:0] ram_rdata;
+  logic                last_we;
+  logic  [ENTRY_W-1:0] last_waddr;
+  word_t               last_wdata;
+
+  // UPDATE QUEUE
+  assign upd_in = '{entry: upd_entry, dir: upd_dir, seg_end: upd_end, fresh: upd_fresh};
+
+  /* verilator lint_off PINCONNECTEMPTY */
+  ndp_fifo #(
+      .WIDTH($bits(upd_t)),
+      .DEPTH(DEPTH)
+  ) u_queue (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (upd_valid),
+      .in_ready (upd_ready),
+      .in_data  (upd_in),
+      .out_valid(head_valid),
+      .out_ready(head_take),
+      .out_data (head),
+      .count    ()
+  );
+  /* verilator lint_on PINCONNECTEMPTY */
+
+  // READ-MODIFY-WRITE
+  // A fill owns the write port in its cycle and the update waits. A fill of
+  // the update's own entry brings in a new occupant, so the update is dropped.
+  assign stage_hit   = fill_valid && (fill.entry == stage.entry);
+  assign stage_write = stage_valid && !fill_valid;
+  assign stage_done  = stage_valid && (!fill_valid || stage_hit);
+  assign head_take   = head_valid && (!stage_valid || stage_done);
+
+  // The word read in the previous cycle misses a write made in that cycle.
+  always_comb begin
+    if (!stage_first) begin
+      old_word = stage_old;
+    end else if (last_we && last_waddr == stage.entry) begin
+      old_word = last_wdata;
+    end else begin
+      old_word = word_t'(ram_rdata);
+    end
+    new_word = old_word;
+    if (stage.fresh) begin
+      new_word.valid = '0;
+    end
+    if (stage.fresh || !old_word.valid[stage.dir]
+        || seq_lt(old_word.seg_end[stage.dir], stage.seg_end)) begin
+      new_word.valid[stage.dir]   = 1'b1;
+      new_word.seg_end[stage.dir] = stage.seg_end;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      stage_valid <= 1'b0;
+      stage_first <= 1'b0;
+    end else begin
+      stage_first <= head_take;
+      if (head_take) begin
+        stage_valid <= 1'b1;
+      end else if (stage_done) begin
+        stage_valid <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (head_take) begin
+      stage <= head;
+    end
+    if (stage_valid) begin
+      stage_old <= old_word;
+    end
+  end
+
+  // STORE
+  assign ram_we    = fill_valid || stage_write;
+  assign ram_waddr = fill_valid ? fill.entry : stage.entry;
+  assign ram_wdata = fill_valid ? '{valid: fill.nxt_valid, seg_end: fill.nxt} : new_word;
+
+  ndp_ram_1r1w #(
+      .WIDTH($bits(word_t)),
+      .DEPTH(CACHE_ENTRIES)
+  ) u_ram (
+      .clk  (clk),
+      .we   (ram_we),
+      .waddr(ram_waddr),
+      .wdata(ram_wdata),
+      .re   (head_take),
+      .raddr(head.entry),
+      .rdata(ram_rdata)
+  );
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      last_we <= 1'b0;
+    end else begin
+      last_we <= ram_we;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    last_waddr <= ram_waddr;
+    last_wdata <= ram_wdata;
+  end
+
+endmodule

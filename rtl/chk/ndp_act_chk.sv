@@ -1,0 +1,200 @@
+// Rules of ndp_act: output channels, egress beats, reset order and alert loss.
+module ndp_act_chk
+  import ndp_pkg::*;
+#(
+    parameter int LOST_W = 8
+) (
+    input logic clk,
+    input logic rst_n,
+
+    input logic                    free_valid,
+    input logic                    free_ready,
+    input logic       [CELL_W-1:0] free_data,
+    input logic                    pin_valid,
+    input logic                    pin_ready,
+    input pin_rel_t                pin_data,
+    input logic                    reset_valid,
+    input logic                    reset_ready,
+    input reset_cmd_t              reset_data,
+
+    input logic                 tx_valid,
+    input logic                 tx_ready,
+    input logic [   DATA_W-1:0] tx_data,
+    input logic [   KEEP_W-1:0] tx_keep,
+    input logic                 tx_last,
+    input logic [          7:0] tx_user,
+    input logic                 tx_dest,
+    input logic                 alert_valid,
+    input logic                 alert_ready,
+    input logic [  ALERT_W-1:0] alert_data,
+    input logic [ALERT_W/8-1:0] alert_keep,
+    input logic                 alert_last,
+
+    input logic              egress_req_valid,
+    input logic              egress_req_ready,
+    input logic [CELL_W-1:0] egress_req_cell,
+    input logic [       1:0] egress_req_beat,
+    input logic              hdr_req_valid,
+    input logic              hdr_req_ready,
+    input logic [CELL_W-1:0] hdr_req_cell,
+    input logic [       1:0] hdr_req_beat,
+
+    input logic              commit_fire,
+    input logic              send_reset,
+    input logic              commit_rst_sent,
+    input logic              commit_hdr,
+    input logic              hdr_rec_valid,
+    input logic              drop_evt,
+    input logic              host_evt,
+    input logic              tx_frame_evt,
+    input logic              tx_host_evt,
+    input logic [LOST_W-1:0] lost_count
+);
+
+  // OUTPUT CHANNELS
+  ndp_chk_hs #(
+      .WIDTH(CELL_W)
+  ) u_free (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .valid(free_valid),
+      .ready(free_ready),
+      .data (free_data)
+  );
+
+  ndp_chk_hs #(
+      .WIDTH($bits(pin_rel_t))
+  ) u_pin_rel (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .valid(pin_valid),
+      .ready(pin_ready),
+      .data (pin_data)
+  );
+
+  ndp_chk_hs #(
+      .WIDTH($bits(reset_cmd_t))
+  ) u_reset_cmd (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .valid(reset_valid),
+      .ready(reset_ready),
+      .data (reset_data)
+  );
+
+  ndp_chk_hs #(
+      .WIDTH(DATA_W + KEEP_W + 1 + 8 + 1)
+  ) u_tx (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .valid(tx_valid),
+      .ready(tx_ready),
+      .data ({tx_data, tx_keep, tx_last, tx_user, tx_dest})
+  );
+
+  ndp_chk_hs #(
+      .WIDTH(ALERT_W + 1)
+  ) u_alert (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .valid(alert_valid),
+      .ready(alert_ready),
+      .data ({alert_data, alert_last})
+  );
+
+  ndp_chk_hs #(
+      .WIDTH(CELL_W + 2)
+  ) u_egress_req (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .valid(egress_req_valid),
+      .ready(egress_req_ready),
+      .data ({egress_req_cell, egress_req_beat})
+  );
+
+  ndp_chk_hs #(
+      .WIDTH(CELL_W + 2)
+  ) u_hdr_req (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .valid(hdr_req_valid),
+      .ready(hdr_req_ready),
+      .data ({hdr_req_cell, hdr_req_beat})
+  );
+
+  // EGRESS BEATS
+  a_tx_keep_full :
+  assert property (@(posedge clk) disable iff (!rst_n) tx_valid && !tx_last |-> &tx_keep);
+
+  a_tx_keep_contiguous :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    tx_valid |-> tx_keep[0] && ((tx_keep & (tx_keep + KEEP_W'(1'b1))) == '0));
+
+  a_tx_forward_reason :
+  assert property (@(posedge clk) disable iff (!rst_n) tx_valid && !tx_dest |-> tx_user[4:0] == '0);
+
+  a_alert_keep :
+  assert property (@(posedge clk) disable iff (!rst_n) alert_valid |-> &alert_keep);
+
+  // COMMIT
+  a_reset_before_pin :
+  assert property (@(posedge clk) disable iff (!rst_n) commit_fire && send_reset |-> commit_rst_sent);
+
+  a_header_before_commit :
+  assert property (@(posedge clk) disable iff (!rst_n) commit_fire && commit_hdr |-> hdr_rec_valid);
+
+  // EVENTS
+  a_frame_event_once :
+  assert property (@(posedge clk) disable iff (!rst_n) !(drop_evt && host_evt));
+
+  a_tx_event_once :
+  assert property (@(posedge clk) disable iff (!rst_n) !(tx_frame_evt && tx_host_evt));
+
+  a_lost_count_range :
+  assert property (@(posedge clk) disable iff (!rst_n) lost_count != '1);
+
+endmodule
+
+bind ndp_act ndp_act_chk u_act_chk (
+    .clk             (clk),
+    .rst_n           (rst_n),
+    .free_valid      (free.valid),
+    .free_ready      (free.ready),
+    .free_data       (free.data),
+    .pin_valid       (pin_rel.valid),
+    .pin_ready       (pin_rel.ready),
+    .pin_data        (pin_rel.data),
+    .reset_valid     (reset_cmd.valid),
+    .reset_ready     (reset_cmd.ready),
+    .reset_data      (reset_cmd.data),
+    .tx_valid        (tx.tvalid),
+    .tx_ready        (tx.tready),
+    .tx_data         (tx.tdata),
+    .tx_keep         (tx.tkeep),
+    .tx_last         (tx.tlast),
+    .tx_user         (tx.tuser),
+    .tx_dest         (tx.tdest),
+    .alert_valid     (alert.tvalid),
+    .alert_ready     (alert.tready),
+    .alert_data      (alert.tdata),
+    .alert_keep      (alert.tkeep),
+    .alert_last      (alert.tlast),
+    .egress_req_valid(egress_rd.req_valid),
+    .egress_req_ready(egress_rd.req_ready),
+    .egress_req_cell (egress_rd.req_cell),
+    .egress_req_beat (egress_rd.req_beat),
+    .hdr_req_valid   (hdr_rd.req_valid),
+    .hdr_req_ready   (hdr_rd.req_ready),
+    .hdr_req_cell    (hdr_rd.req_cell),
+    .hdr_req_beat    (hdr_rd.req_beat),
+    .commit_fire     (commit_fire),
+    .send_reset      (send_reset),
+    .commit_rst_sent (commit_rst_sent),
+    .commit_hdr      (commit_hdr),
+    .hdr_rec_valid   (hdr_rec_valid),
+    .drop_evt        (drop_evt),
+    .host_evt        (host_evt),
+    .tx_frame_evt    (tx_frame_evt),
+    .tx_host_evt     (tx_host_evt),
+    .lost_count      (u_alert.lost_count)
+);
