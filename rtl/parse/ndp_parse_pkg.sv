@@ -1,0 +1,108 @@
+// Types and sizes shared by the stages of ndp_parse.
+package ndp_parse_pkg;
+  import ndp_pkg::*;
+
+  // WINDOW
+  localparam int WIN_BYTES = PARSE_WINDOW;  // decoded head of the frame
+  localparam int WIN_BEATS = WIN_BYTES / KEEP_W;
+  localparam int REL_BLOCKS = 61;  // 4-byte blocks from the IP header
+  localparam int REL_BYTES = REL_BLOCKS * 4;
+  localparam int TCP_BLOCKS = 15;  // longest TCP header
+  localparam int OPT_BYTES = 40;
+  localparam int OPT_POS_W = 6;
+  localparam int RX_USER_W = 4;
+
+  // FRAME SIZES
+  localparam int MAX_BEATS = FRAME_MAX / KEEP_W;  // 144
+  localparam int BEAT_IDX_W = 8;  // saturates on overlong frames
+  localparam int FRAME_LEN_W = BEAT_IDX_W + 7;
+  localparam int BYTES_W = 7;
+
+  // OFFSETS
+  localparam int BLOCK_IDX_W = 10;  // header ends in 4-byte blocks
+  localparam int END_W = 12;  // header end in bytes
+  localparam int IP_END_W = 17;  // IP header offset plus IP length
+
+  // LATENCY
+  localparam int HDR_LATENCY = 11;  // window in to decode result out
+
+  // CHECKSUMS
+  localparam int SUM_W = 24;  // window part and pseudo-header
+  localparam int TAIL_SUM_W = 29;  // bytes past the window, 144 beats
+  localparam int CSUM_W = 30;
+
+  // PROTOCOL NUMBERS
+  localparam logic [15:0] ETH_IPV4 = 16'h0800;
+  localparam logic [15:0] ETH_IPV6 = 16'h86DD;
+  localparam logic [15:0] TPID_CTAG = 16'h8100;
+  localparam logic [15:0] TPID_STAG = 16'h88A8;
+  localparam logic [7:0] IP_HOPOPT = 8'd0;
+  localparam logic [7:0] IP_TCP = 8'd6;
+  localparam logic [7:0] IP_ROUTE = 8'd43;
+  localparam logic [7:0] IP_FRAG = 8'd44;
+  localparam logic [7:0] IP_AH = 8'd51;
+  localparam logic [7:0] IP_DSTOPT = 8'd60;
+
+  // INGRESS BEAT
+  typedef struct packed {
+    logic [DATA_W-1:0]    data;
+    logic [KEEP_W-1:0]    keep;
+    logic                 last;
+    logic [RX_USER_W-1:0] user;
+  } beat_t;
+
+  // TCP OPTIONS
+  typedef struct packed {
+    logic        wscale_valid;
+    logic [3:0]  wscale;
+    logic        mss_valid;
+    logic [15:0] mss;
+    logic        sack_ok;
+    logic        ts_valid;
+    logic [31:0] ts_val;
+    logic [31:0] ts_ecr;
+  } opt_t;
+
+  // IPV6 EXTENSION HEADER WALK
+  typedef struct packed {
+    logic                   active;    // next header still to be looked at
+    logic [7:0]             nh;        // type of the header at q
+    logic [BLOCK_IDX_W-1:0] q;         // its offset from the IP header in blocks
+    logic [2:0]             count;     // extension headers walked
+    logic                   deep;
+    logic                   fragment;
+  } walk_t;
+
+  // HEADER DECODE RESULT
+  typedef struct packed {
+    logic                is_ip;
+    logic                is_v6;
+    logic                non_ip;
+    logic                short_fmt;    // malformed whatever the frame length
+    logic [END_W-1:0]    need_end;     // last header end that must lie in the frame
+    logic [IP_END_W-1:0] ip_end;
+    logic                ip_csum_bad;
+    logic                deep;
+    logic                fragment;
+    logic                non_tcp;
+    logic                ttl_low;
+    logic [SUM_W-1:0]    tcp_sum;      // unfolded, without bytes past the window
+    logic [7:0]          l3_off;
+    logic [OFF_W-1:0]    l4_off;
+    logic [OFF_W-1:0]    pay_off;
+    logic [LEN_W-1:0]    pay_len;
+    flow_key_t           key;
+    logic                dir;
+    logic [31:0]         seq;
+    logic [31:0]         ack;
+    logic [7:0]          flags;
+    logic [15:0]         window;
+    opt_t                opt;
+  } hdr_t;
+
+  // pipeline stages of ndp_parse_sum
+  function automatic int sum_stages(input int words, input int levels_per_stage);
+    return ($clog2(words) + levels_per_stage - 1) / levels_per_stage;
+  endfunction
+
+endpackage
