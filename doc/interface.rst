@@ -326,6 +326,18 @@ ends the list, kind 1 is one byte of padding, other kinds are skipped by
 their length. A malformed option (length below 2 or past the header) ends the
 walk without error. A window scale above 14 is taken as 14.
 
+Some cases in detail:
+
+* A frame with a third VLAN tag is non-IP. Its L2 header counts as 22 bytes
+  for the short check.
+* An IPv6 extension header that reaches past byte 256 is ``DEEP_HDR``, and so
+  is a Fragment header in fifth place (deep comes before fragment).
+* The TCP header checks of ``SHORT`` and ``DEEP_HDR`` apply only to TCP
+  packets that are not fragments.
+* When an option appears twice, the last copy counts.
+* A frame longer than 9,216 bytes keeps only its first 9,216 bytes, which
+  are dropped or sent to the host as ``MAC_ERROR``.
+
 The canonical key is the pair of endpoints (address, port). IPv4 addresses
 use the IPv4-mapped form (bits [47:32] = 16'hffff). The lower endpoint,
 comparing the 144-bit value {address, port} unsigned, comes first:
