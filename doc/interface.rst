@@ -699,8 +699,22 @@ fields are numeric values in ``tdata``.
      - timestamp
 
 Unused bits are zero. Addresses are those of the packet as sent, with the
-first address byte in the most significant byte. Alerts never stall the data
-path: an alert that finds no room is dropped and counted.
+first address byte in the most significant byte. A verdict's restart alert
+leaves before its match alerts. Alerts never stall the data path: an alert
+that finds no room is dropped and counted.
+
+Reset state of a flow
+---------------------
+
+ndp_act keeps, per cache entry, a reset bit and, per direction, the end of
+the last forwarded segment (sequence of its last byte + 1, FIN included)
+with a valid bit. A fill of the entry clears the reset bit and loads each
+end from the record's N, valid only for a synchronized direction. A
+forwarded segment moves its direction's end forward only (modulo 2^32) and
+sets it valid. The SYN job of a new connection clears the reset bit and
+both valid bits before it is decided. A reset verdict on a flow whose reset
+bit is already set is dropped as ``RESET_FLOW`` and sends no second
+reset-flow command.
 
 Registers
 ---------
