@@ -1,0 +1,98 @@
+// Port checks of the scan engine array.
+module ndp_scan_chk
+  import ndp_pkg::*;
+#(
+    parameter int VQ_COUNT_W = 3
+) (
+    input logic clk,
+    input logic rst_n,
+
+    // PACKET BUFFER READS
+    input logic                req_valid,
+    input logic                req_ready,
+    input logic [  CELL_W-1:0] req_cell,
+    input logic [         1:0] req_beat,
+    input logic [ENGINE_W-1:0] req_tag,
+    input logic                rsp_valid,
+    input logic [ENGINE_W-1:0] rsp_tag,
+
+    // VERDICTS
+    input logic     verdict_valid,
+    input logic     verdict_ready,
+    input verdict_t verdict_data,
+
+    // TABLES
+    input logic wr_valid,
+    input logic pause_req,
+    input logic paused,
+
+    // INTERNAL ARBITRATION
+    input logic [ENGINES-1:0] rd_req_ready,
+    input logic [ENGINES-1:0] out_ready,
+    input logic [VQ_COUNT_W-1:0] vq_count
+);
+
+  localparam logic [ENGINE_W-1:0] ENGINE_COUNT = ENGINE_W'(ENGINES);
+  localparam logic [2:0] MATCH_SLOTS = 3'(MAX_MATCHES);
+
+  default clocking cb @(posedge clk);
+  endclocking
+  default disable iff (!rst_n);
+
+  // READ REQUESTS
+  a_req_hold :
+  assert property (req_valid && !req_ready |=> req_valid);
+  a_req_stable :
+  assert property (req_valid && !req_ready |=> $stable({req_cell, req_beat, req_tag}));
+  a_req_tag :
+  assert property (req_valid |-> req_tag < ENGINE_COUNT);
+  a_rsp_tag :
+  assert property (rsp_valid |-> rsp_tag < ENGINE_COUNT);
+  a_rd_grant :
+  assert property ($onehot0(rd_req_ready));
+
+  // VERDICTS
+  a_verdict_queue :
+  assert property (verdict_valid == (vq_count != '0));
+  a_verdict_hold :
+  assert property (verdict_valid && !verdict_ready |=> verdict_valid);
+  a_verdict_stable :
+  assert property (verdict_valid && !verdict_ready |=> $stable(verdict_data));
+  a_verdict_grant :
+  assert property ($onehot0(out_ready));
+  a_verdict_n_match :
+  assert property (verdict_valid |-> verdict_data.n_match <= MATCH_SLOTS);
+  a_verdict_overflow :
+  assert property (verdict_valid && verdict_data.overflow |-> verdict_data.n_match == MATCH_SLOTS);
+
+  // TABLE WRITES
+  // The loader may write only while the tables are released to it.
+  a_write_paused :
+  assert property (wr_valid |-> paused);
+  a_paused_req :
+  assert property (paused |-> $past(pause_req));
+
+endmodule
+
+bind ndp_scan ndp_scan_chk #(
+    .VQ_COUNT_W(VQ_COUNT_W)
+) u_scan_chk (
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .req_valid    (pbuf_rd.req_valid),
+    .req_ready    (pbuf_rd.req_ready),
+    .req_cell     (pbuf_rd.req_cell),
+    .req_beat     (pbuf_rd.req_beat),
+    .req_tag      (pbuf_rd.req_tag),
+    .rsp_valid    (pbuf_rd.rsp_valid),
+    .rsp_tag      (pbuf_rd.rsp_tag),
+    .verdict_valid(verdict.valid),
+    .verdict_ready(verdict.ready),
+    .verdict_data (verdict.data),
+    .wr_valid     (tab.wr_valid),
+    .pause_req    (tab.pause_req),
+    .paused       (tab.paused),
+    .rd_req_ready (rd_req_ready),
+    .out_ready    (out_ready),
+    .vq_count     (vq_count)
+);

@@ -1,0 +1,139 @@
+// Handshake and pipeline checks of one scan engine.
+module ndp_scan_engine_chk
+  import ndp_pkg::*;
+#(
+    parameter int CREDIT_W = 3
+) (
+    input logic clk,
+    input logic rst_n,
+
+    // COMMANDS AND HAND-BACK
+    input logic      cmd_valid,
+    input logic      cmd_ready,
+    input logic      cmd_start,
+    input logic      cmd_last,
+    input logic      open,
+    input logic      done_valid,
+    input logic      done_ready,
+    input scan_dir_t done_ctx,
+    input logic      release_dir,
+
+    // PACKET BUFFER READS
+    input logic rd_req_valid,
+    input logic rd_req_ready,
+    input logic rd_rsp_valid,
+    input logic meta_valid,
+    input logic [CREDIT_W-1:0] inflight,
+    input logic [CREDIT_W-1:0] meta_count,
+    input logic [CREDIT_W-1:0] buf_count,
+    input logic meta_push,
+    input logic meta_in_ready,
+    input logic buf_push,
+    input logic buf_in_ready,
+
+    // QUEUES
+    input logic jobq_push,
+    input logic jobq_in_ready,
+    input logic hit_valid,
+    input logic queue_in_ready,
+
+    // DFA LOOP
+    input logic row_re,
+    input logic running,
+    input logic step,
+    input logic sel_load,
+
+    // VERDICT SLOT
+    input logic     out_valid,
+    input logic     out_ready,
+    input verdict_t out_verdict
+);
+
+  default clocking cb @(posedge clk);
+  endclocking
+  default disable iff (!rst_n);
+
+  // SERVICE PERIODS
+  a_start_closed :
+  assert property (cmd_valid && cmd_ready && cmd_start |-> !open);
+  a_job_open :
+  assert property (cmd_valid && cmd_ready && !cmd_start |-> open);
+  a_done_hold :
+  assert property (done_valid && !done_ready |=> done_valid && $stable(done_ctx));
+  a_release_pulse :
+  assert property (release_dir |=> !release_dir);
+  a_release_after_verdict :
+  assert property (release_dir |-> $past(out_valid && out_ready));
+  c_period :
+  cover property (cmd_valid && cmd_ready && cmd_start && cmd_last);
+
+  // PACKET BUFFER READS
+  a_req_hold :
+  assert property (rd_req_valid && !rd_req_ready |=> rd_req_valid);
+  a_rsp_expected :
+  assert property (rd_rsp_valid |-> meta_valid);
+  a_beat_room :
+  assert property (buf_push |-> buf_in_ready);
+  // Every credit is held by exactly one read in flight or one buffered beat.
+  a_credits :
+  assert property (inflight == meta_count + buf_count);
+  a_meta_room :
+  assert property (meta_push |-> meta_in_ready);
+
+  // QUEUES
+  a_job_room :
+  assert property (jobq_push |-> jobq_in_ready);
+  a_hit_room :
+  assert property (hit_valid |-> queue_in_ready);
+
+  // DFA LOOP
+  a_read_running :
+  assert property (row_re |-> running);
+  a_step_read :
+  assert property (step |-> row_re);
+  c_load :
+  cover property (step && sel_load);
+
+  // VERDICT SLOT
+  a_out_hold :
+  assert property (out_valid && !out_ready |=> out_valid && $stable(out_verdict));
+
+endmodule
+
+bind ndp_scan_engine ndp_scan_engine_chk #(
+    .CREDIT_W($clog2(BEATS + 1))
+) u_engine_chk (
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .cmd_valid     (cmd_valid),
+    .cmd_ready     (cmd_ready),
+    .cmd_start     (cmd.start),
+    .cmd_last      (cmd.last),
+    .open          (open),
+    .done_valid    (done_valid),
+    .done_ready    (done_ready),
+    .done_ctx      (done_ctx),
+    .release_dir   (release_dir),
+    .rd_req_valid  (rd_req_valid),
+    .rd_req_ready  (rd_req_ready),
+    .rd_rsp_valid  (rd_rsp_valid),
+    .meta_valid    (u_fetch.meta_valid),
+    .inflight      (u_fetch.inflight),
+    .meta_count    (u_fetch.meta_count),
+    .buf_count     (u_fetch.buf_count),
+    .meta_push     (u_fetch.issue),
+    .meta_in_ready (u_fetch.meta_in_ready),
+    .buf_push      (u_fetch.buf_push),
+    .buf_in_ready  (u_fetch.buf_in_ready),
+    .jobq_push     (cmd_take),
+    .jobq_in_ready (jobq_in_ready),
+    .hit_valid     (hit_valid),
+    .queue_in_ready(u_resolver.queue_in_ready),
+    .row_re        (row_re),
+    .running       (ctl == CT_RUN),
+    .step          (step),
+    .sel_load      (sel_load),
+    .out_valid     (out_valid),
+    .out_ready     (out_ready),
+    .out_verdict   (out_verdict)
+);

@@ -1,0 +1,41 @@
+// CRC-32C over a byte stream, one byte a cycle.
+module ndp_scan_crc (
+    input  logic        clk,
+    input  logic        rst_n,
+    input  logic        init,
+    input  logic        enable,
+    input  logic [ 7:0] data,
+    output logic [31:0] crc
+);
+
+  localparam logic [31:0] POLY = 32'h82F6_3B78;  // Castagnoli, reflected
+
+  logic [31:0] state;
+  logic [31:0] state_next;
+
+  // ONE BYTE, LSB FIRST
+  always_comb begin
+    state_next = state;
+    for (int bit_index = 0; bit_index < 8; bit_index++) begin
+      if (state_next[0] ^ data[bit_index]) begin
+        state_next = (state_next >> 1) ^ POLY;
+      end else begin
+        state_next = state_next >> 1;
+      end
+    end
+  end
+
+  // Init wins over a byte in the same cycle.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      state <= '1;
+    end else if (init) begin
+      state <= '1;
+    end else if (enable) begin
+      state <= state_next;
+    end
+  end
+
+  assign crc = ~state;
+
+endmodule

@@ -1,0 +1,655 @@
+// One scan engine: job control, byte pipeline, DFA loop and verdicts.
+module ndp_scan_engine
+  import ndp_pkg::*;
+#(
+    parameter int JOB_DEPTH     = 4,
+    parameter int BEATS         = 4,
+    parameter int MATCH_DEPTH   = 4,
+    parameter int ACCEPT_ADDR_W = $clog2(IMG_ACCEPT_BEATS),
+    parameter int MLIST_ADDR_W  = $clog2(IMG_MLIST_BEATS)
+) (
+    input logic               clk,
+    input logic               rst_n,
+    input logic [  GEN_W-1:0] cfg_generation,
+    input logic [STATE_W-1:0] cfg_start_state,
+
+    // COMMANDS AND HAND-BACK
+    input  logic      cmd_valid,
+    output logic      cmd_ready,
+    input  eng_cmd_t  cmd,
+    output logic      done_valid,
+    input  logic      done_ready,
+    output scan_dir_t done_ctx,
+    output logic      release_dir,
+
+    // PAUSE
+    input  logic pause_req,
+    output logic idle,
+
+    // PACKET BUFFER READS
+    output logic              rd_req_valid,
+    input  logic              rd_req_ready,
+    output logic [CELL_W-1:0] rd_req_cell,
+    output logic [       1:0] rd_req_beat,
+    input  logic              rd_rsp_valid,
+    input  logic [DATA_W-1:0] rd_rsp_data,
+    input  logic [CELL_W-1:0] rd_rsp_next,
+
+    // CLASS MAP WRITES
+    input logic                           cmap_we,
+    input logic [       1:0]              cmap_index,
+    input logic [KEEP_W-1:0][CLASS_W-1:0] cmap_data,
+
+    // TABLE PORTS
+    output logic                     row_re,
+    output logic [      STATE_W-1:0] row_addr,
+    input  logic [       DATA_W-1:0] row_rdata,
+    output logic                     accept_re,
+    output logic [ACCEPT_ADDR_W-1:0] accept_addr,
+    input  logic [       DATA_W-1:0] accept_rdata,
+    output logic                     mlist_re,
+    output logic [ MLIST_ADDR_W-1:0] mlist_addr,
+    input  logic [       DATA_W-1:0] mlist_rdata,
+
+    // VERDICTS
+    output logic     out_valid,
+    input  logic     out_ready,
+    output verdict_t out_verdict,
+    output logic     out_gen_restart  // first verdict after a generation restart
+);
+
+  localparam int JOB_COUNT_W = $clog2(JOB_DEPTH + 1);
+  localparam int LANE_W = 6;
+  localparam int SEL_W = CLASSES + 1;  // one-hot class select plus the load leg
+  localparam int LOAD_SEL = CLASSES;
+  localparam logic [JOB_COUNT_W-1:0] JOBQ_FULL = JOB_COUNT_W'(JOB_DEPTH);
+
+  typedef enum logic [2:0] {
+    CT_IDLE,
+    CT_RUN,
+    CT_DRAIN,
+    CT_SKIP,
+    CT_FINISH,
+    CT_HANDOFF,
+    CT_PUSH,
+    CT_RELEASE
+  } ctl_e;
+
+  typedef enum logic [2:0] {
+    JM_SCAN,
+    JM_EMPTY,
+    JM_RETRANS,
+    JM_BLOCK_DROP,
+    JM_BLOCK_FORWARD
+  } job_mode_e;
+
+  typedef struct packed {
+    job_t        job;
+    logic        last;
+    logic        first;    // first job of the service period
+    logic [31:0] job_end;  // seq + pay_len + FIN
+  } queued_job_t;
+
+  // COMMAND INTAKE
+  logic                           open;  // service period in progress
+  logic                           quiet;
+  logic                           cmd_take;
+  logic                           cmd_fetch;
+  logic                           fetch_job_ready;
+  logic                           fetch_idle;
+  queued_job_t                    jobq_in;
+  queued_job_t                    head;
+  logic                           jobq_valid;
+  logic                           jobq_pop;
+  /* verilator lint_off UNUSEDSIGNAL */  // FIFO status kept for the bound checker
+  logic                           jobq_in_ready;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic         [JOB_COUNT_W-1:0] jobq_count;
+
+  // DIRECTION AND JOB STATE
+  ctl_e                           ctl;
+  scan_dir_t                      ctx;
+  job_mode_e                      job_mode;
+  logic                           job_restarted;
+  logic                           job_gen_restart;
+  logic         [    STATE_W-1:0] job_start_state;
+  scan_dir_t                      fresh_ctx;
+  scan_dir_t                      stale_ctx;
+  logic         [      GEN_W-1:0] ctx_gen;
+  logic                           head_stale;
+  scan_dir_t                      head_ctx;  // scan part the head job starts from
+  logic                           head_pseudo;
+  logic                           head_fresh;
+  logic                           head_blocked;
+  logic                           head_flagged;
+  logic                           head_scan;
+  logic                           head_fetched;
+  logic                           run_start;
+  logic         [    STATE_W-1:0] start_state;
+  logic         [    STATE_W-1:0] head_state;
+  logic                           finishing;
+  logic                           slot_free;
+  logic                           slot_write;
+  logic                           ctx_commit;
+  scan_dir_t                      ctx_scanned;
+  verdict_t                       verdict;
+  logic         [           31:0] rule_block_point;
+
+  // BYTE PIPELINE
+  logic                           beat_valid;
+  logic                           beat_ready;
+  logic         [     DATA_W-1:0] beat_data;
+  logic         [     LANE_W-1:0] beat_lo;
+  logic         [     LANE_W-1:0] beat_hi;
+  logic                           beat_last;
+  logic                           stream_on;
+  logic                           lane_fresh;
+  logic         [     LANE_W-1:0] lane_ptr;
+  logic         [     LANE_W-1:0] lane;
+  logic                           lane_end;
+  logic                           produce;
+  logic         [      LEN_W-1:0] stream_off;
+
+  logic                           byte_valid;
+  logic         [            7:0] byte_value;
+  logic         [      LEN_W-1:0] byte_off;
+  logic                           byte_last;
+  logic                           byte_ready;
+
+  logic         [    CLASS_W-1:0] class_map                                       [256];
+  logic         [    CLASS_W-1:0] byte_class;
+
+  logic                           sel_valid;
+  logic         [      SEL_W-1:0] sel;
+  logic                           sel_load;
+  logic         [            7:0] sel_byte;
+  logic         [      LEN_W-1:0] sel_off;
+  logic                           sel_last;
+  logic         [    STATE_W-1:0] load_state;
+  logic                           sel_ready;
+
+  // DFA LOOP AND RESULTS
+  logic                           step;
+  logic         [ ENTRY_BITS-1:0] next_entry;
+  logic         [    STATE_W-1:0] dfa_state;
+  logic                           hit_valid;
+  logic         [    STATE_W-1:0] hit_state;
+  logic         [      LEN_W-1:0] hit_offset;
+  logic                           hold;
+  logic                           resolver_idle;
+  logic         [            2:0] res_n_match;
+  logic                           res_overflow;
+  match_t       [MAX_MATCHES-1:0] res_match;
+  rule_action_e                   res_strongest;
+  logic                           res_block;
+  logic         [      LEN_W-1:0] res_block_offset;
+  logic         [           31:0] crc;
+
+  // COMMAND INTAKE
+  // A new service period is taken only by a quiet engine and never while a
+  // pause is requested. Commands of an open period are always taken, because
+  // the pause waits for that period to end.
+  assign quiet = (ctl == CT_IDLE) && !jobq_valid && fetch_idle && !out_valid;
+  assign cmd_ready = rst_n && (jobq_count != JOBQ_FULL) && fetch_job_ready &&
+                     (open || (!pause_req && quiet));
+  assign cmd_take = cmd_valid && cmd_ready;
+  assign cmd_fetch = (cmd.job.pay_len != '0) &&
+                     (cmd.job.kind == SK_INORDER || cmd.job.kind == SK_RESTART);
+  assign idle = quiet && !open;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      open <= 1'b0;
+    end else if (cmd_take) begin
+      open <= !cmd.last;
+    end
+  end
+
+  assign jobq_in.job     = cmd.job;
+  assign jobq_in.last    = cmd.last;
+  assign jobq_in.first   = cmd.start;
+  assign jobq_in.job_end = cmd.job.seq + 32'(cmd.job.pay_len) + 32'(cmd.job.flags[TCP_FIN]);
+
+  ndp_fifo #(
+      .WIDTH($bits(queued_job_t)),
+      .DEPTH(JOB_DEPTH)
+  ) u_jobs (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (cmd_take),
+      .in_ready (jobq_in_ready),
+      .in_data  (jobq_in),
+      .out_valid(jobq_valid),
+      .out_ready(jobq_pop),
+      .out_data (head),
+      .count    (jobq_count)
+  );
+
+  // PREFETCH
+  ndp_scan_fetch #(
+      .BEATS(BEATS)
+  ) u_fetch (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .job_valid  (cmd_take),
+      .job_ready  (fetch_job_ready),
+      .job_fetch  (cmd_fetch),
+      .job_handle (cmd.job.handle),
+      .job_pay_off(cmd.job.pay_off),
+      .job_pay_len(cmd.job.pay_len),
+      .req_valid  (rd_req_valid),
+      .req_ready  (rd_req_ready),
+      .req_cell   (rd_req_cell),
+      .req_beat   (rd_req_beat),
+      .rsp_valid  (rd_rsp_valid),
+      .rsp_data   (rd_rsp_data),
+      .rsp_next   (rd_rsp_next),
+      .beat_valid (beat_valid),
+      .beat_ready (beat_ready),
+      .beat_data  (beat_data),
+      .beat_lo    (beat_lo),
+      .beat_hi    (beat_hi),
+      .beat_last  (beat_last),
+      .idle       (fetch_idle)
+  );
+
+  // JOB DECISION
+  // The generation is compared when the first job of a period is decided,
+  // after any table swap has settled. A new connection replaces the scan part
+  // before the blocked check, which keeps it clear of the block point of the
+  // flow it replaces.
+  always_comb begin
+    fresh_ctx       = '0;
+    fresh_ctx.point = make_point(cfg_start_state, cfg_generation, 1'b0);
+    stale_ctx       = ctx;
+    stale_ctx.point = make_point(cfg_start_state, cfg_generation, 1'b1);
+    for (int slot = 0; slot < RECS; slot++) begin
+      stale_ctx.rec[slot].cur_gen = 1'b0;
+    end
+  end
+
+  assign head_pseudo = head.job.pseudo;
+  assign head_fresh = !head_pseudo && head.job.fresh;
+  assign ctx_gen = point_gen(ctx.point);
+  assign head_stale = head.first && !head_pseudo && !head_fresh && !ctx.blocked &&
+                      (ctx_gen != cfg_generation);
+  assign head_ctx = head_fresh ? fresh_ctx : head_stale ? stale_ctx : ctx;
+  assign head_blocked = !head_pseudo && head_ctx.blocked;
+  assign head_flagged = !head_pseudo && !head_blocked && head.job.restart;
+  assign head_fetched = (head.job.pay_len != '0) &&
+                        (head.job.kind == SK_INORDER || head.job.kind == SK_RESTART);
+  assign head_scan = !head_blocked && head_fetched;
+  assign run_start = (ctl == CT_IDLE) && jobq_valid && head_scan;
+  assign head_state = point_state(head_ctx.point);
+  assign start_state = (head.job.kind == SK_RESTART || head_flagged) ? cfg_start_state : head_state;
+
+  // CONTROL
+  // A scanned job finishes in the cycle its resolver drains, without a
+  // separate finish cycle, when the verdict slot is free.
+  assign finishing = (ctl == CT_FINISH) || ((ctl == CT_DRAIN) && resolver_idle);
+  assign slot_free = !out_valid || out_ready;
+  assign ctx_commit = finishing && (head.last || slot_free);
+  assign slot_write = (finishing && !head.last && slot_free) || ((ctl == CT_PUSH) && slot_free);
+  assign jobq_pop = slot_write;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      ctl <= CT_IDLE;
+    end else begin
+      unique case (ctl)
+        CT_IDLE: begin
+          if (jobq_valid) begin
+            if (head_scan) begin
+              ctl <= CT_RUN;
+            end else if (head_blocked && head_fetched) begin
+              ctl <= CT_SKIP;
+            end else begin
+              ctl <= CT_FINISH;
+            end
+          end
+        end
+        CT_RUN: begin
+          if (step && sel_last && !sel_load) begin
+            ctl <= CT_DRAIN;
+          end
+        end
+        CT_DRAIN: begin
+          if (resolver_idle) begin
+            if (head.last) begin
+              ctl <= CT_HANDOFF;
+            end else if (slot_free) begin
+              ctl <= CT_IDLE;
+            end else begin
+              ctl <= CT_FINISH;
+            end
+          end
+        end
+        CT_SKIP: begin
+          if (beat_valid && beat_last) begin
+            ctl <= CT_FINISH;
+          end
+        end
+        CT_FINISH: begin
+          if (head.last) begin
+            ctl <= CT_HANDOFF;
+          end else if (slot_free) begin
+            ctl <= CT_IDLE;
+          end
+        end
+        CT_HANDOFF: begin
+          if (done_ready) begin
+            ctl <= CT_PUSH;
+          end
+        end
+        CT_PUSH: begin
+          if (slot_free) begin
+            ctl <= CT_RELEASE;
+          end
+        end
+        CT_RELEASE: begin
+          if (out_ready) begin
+            ctl <= CT_IDLE;
+          end
+        end
+      endcase
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      release_dir <= 1'b0;
+    end else begin
+      release_dir <= (ctl == CT_RELEASE) && out_ready;
+    end
+  end
+
+  assign done_valid = (ctl == CT_HANDOFF);
+  assign done_ctx   = ctx;
+
+  // JOB REGISTERS
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      job_mode        <= JM_EMPTY;
+      job_restarted   <= 1'b0;
+      job_gen_restart <= 1'b0;
+      job_start_state <= '0;
+    end else if ((ctl == CT_IDLE) && jobq_valid) begin
+      job_gen_restart <= head_stale;
+      job_start_state <= start_state;
+      job_restarted   <= (head.job.kind == SK_RESTART) ||
+                         (!head_pseudo && !head_blocked &&
+                          (head_ctx.point[PT_RESTART_BIT] || head.job.restart));
+      if (head_blocked) begin
+        job_mode <= seq_lt(head_ctx.point, head.job_end) ? JM_BLOCK_DROP : JM_BLOCK_FORWARD;
+      end else if (head.job.kind == SK_RETRANS) begin
+        job_mode <= JM_RETRANS;
+      end else if (head_scan) begin
+        job_mode <= JM_SCAN;
+      end else begin
+        job_mode <= JM_EMPTY;
+      end
+    end
+  end
+
+  // DIRECTION CONTEXT
+  // The restarted bit is consumed by the next job that is not blocked, and a
+  // flagged restart re-seeds the state.
+  assign rule_block_point = head.job.seq + 32'(res_block_offset);
+
+  always_comb begin
+    ctx_scanned = ctx;
+    ctx_scanned.point = make_point(dfa_state, point_gen(ctx.point), 1'b0);
+    if (head.job.rec_write) begin
+      ctx_scanned.rec[head.job.rec_slot].crc         = crc;
+      ctx_scanned.rec[head.job.rec_slot].start_state = job_start_state;
+      ctx_scanned.rec[head.job.rec_slot].cur_gen     = 1'b1;
+    end
+    if (res_block) begin
+      ctx_scanned.blocked = 1'b1;
+      ctx_scanned.point   = rule_block_point;
+      for (int slot = 0; slot < RECS; slot++) begin
+        ctx_scanned.rec[slot].cur_gen = 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      ctx <= '0;
+    end else if (cmd_take && cmd.start) begin
+      ctx <= cmd.ctx;
+    end else if ((ctl == CT_IDLE) && jobq_valid && !head_pseudo && !head_blocked) begin
+      ctx <= head_ctx;
+      ctx.point[PT_RESTART_BIT] <= 1'b0;
+      if (head.job.restart) begin
+        ctx.point <= make_point(cfg_start_state, cfg_generation, 1'b0);
+        for (int slot = 0; slot < RECS; slot++) begin
+          ctx.rec[slot].cur_gen <= 1'b0;
+        end
+      end
+    end else if (ctx_commit && (job_mode == JM_SCAN) && !head_pseudo &&
+                 (head.job.kind == SK_INORDER)) begin
+      ctx <= ctx_scanned;
+    end
+  end
+
+  // BYTE STREAM
+  // The first byte of a job follows the load token, which reads the row of
+  // the job's start state.
+  assign lane       = lane_fresh ? beat_lo : lane_ptr;
+  assign lane_end   = (lane == beat_hi);
+  assign byte_ready = !byte_valid || sel_ready;
+  assign produce    = stream_on && beat_valid && byte_ready;
+  assign beat_ready = (ctl == CT_SKIP) || (produce && lane_end);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      stream_on  <= 1'b0;
+      lane_fresh <= 1'b1;
+      lane_ptr   <= '0;
+      stream_off <= '0;
+    end else if (run_start) begin
+      stream_on  <= 1'b1;
+      lane_fresh <= 1'b1;
+      stream_off <= '0;
+    end else if (produce) begin
+      lane_fresh <= lane_end;
+      lane_ptr   <= lane + LANE_W'(1'b1);
+      stream_off <= stream_off + LEN_W'(1'b1);
+      if (lane_end && beat_last) begin
+        stream_on <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      byte_valid <= 1'b0;
+    end else if (byte_ready) begin
+      byte_valid <= produce;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (produce) begin
+      byte_value <= beat_data[lane*8+:8];
+      byte_off   <= stream_off;
+      byte_last  <= lane_end && beat_last;
+    end
+  end
+
+  // CLASS MAP
+  always_ff @(posedge clk) begin
+    if (cmap_we) begin
+      for (int lane_index = 0; lane_index < KEEP_W; lane_index++) begin
+        class_map[{cmap_index, LANE_W'(lane_index)}] <= cmap_data[lane_index];
+      end
+    end
+  end
+
+  assign byte_class = class_map[byte_value];
+
+  // CLASS SELECT
+  assign sel_ready  = !sel_valid || step;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      sel_valid <= 1'b0;
+      sel_load  <= 1'b0;
+      sel       <= '0;
+    end else if (run_start) begin
+      sel_valid <= 1'b1;
+      sel_load  <= 1'b1;
+      sel       <= SEL_W'(1'b1) << LOAD_SEL;
+    end else if (sel_ready) begin
+      sel_valid <= byte_valid;
+      sel_load  <= 1'b0;
+      sel       <= SEL_W'(1'b1) << byte_class;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (run_start) begin
+      load_state <= start_state;
+    end
+    if (sel_ready && byte_valid) begin
+      sel_byte <= byte_value;
+      sel_off  <= byte_off;
+      sel_last <= byte_last;
+    end
+  end
+
+  // DFA LOOP
+  // Only the row read, the registered one-hot select and the address input
+  // sit between two reads. Every other use of the entry is registered first.
+  assign step = sel_valid && (ctl == CT_RUN) && !hold;
+
+  always_comb begin
+    next_entry = '0;
+    for (int class_index = 0; class_index < CLASSES; class_index++) begin
+      next_entry |= row_rdata[class_index*ENTRY_BITS+:ENTRY_BITS] & {ENTRY_BITS{sel[class_index]}};
+    end
+    next_entry |= ENTRY_BITS'(load_state) & {ENTRY_BITS{sel[LOAD_SEL]}};
+  end
+
+  assign row_re   = step;
+  assign row_addr = next_entry[STATE_W-1:0];
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      hit_valid <= 1'b0;
+    end else begin
+      hit_valid <= step && !sel_load && next_entry[ENTRY_BITS-1];
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (step) begin
+      dfa_state  <= next_entry[STATE_W-1:0];
+      hit_state  <= next_entry[STATE_W-1:0];
+      hit_offset <= sel_off;
+    end
+  end
+
+  // PAYLOAD CRC
+  ndp_scan_crc u_crc (
+      .clk   (clk),
+      .rst_n (rst_n),
+      .init  (run_start),
+      .enable(step && !sel_load),
+      .data  (sel_byte),
+      .crc   (crc)
+  );
+
+  // MATCH RESOLVER
+  ndp_scan_resolver #(
+      .QUEUE_DEPTH  (MATCH_DEPTH),
+      .ACCEPT_ADDR_W(ACCEPT_ADDR_W),
+      .MLIST_ADDR_W (MLIST_ADDR_W)
+  ) u_resolver (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .hit_valid   (hit_valid),
+      .hit_state   (hit_state),
+      .hit_offset  (hit_offset),
+      .hold        (hold),
+      .idle        (resolver_idle),
+      .clear       (run_start),
+      .n_match     (res_n_match),
+      .overflow    (res_overflow),
+      .match       (res_match),
+      .strongest   (res_strongest),
+      .block_found (res_block),
+      .block_offset(res_block_offset),
+      .accept_re   (accept_re),
+      .accept_addr (accept_addr),
+      .accept_rdata(accept_rdata),
+      .mlist_re    (mlist_re),
+      .mlist_addr  (mlist_addr),
+      .mlist_rdata (mlist_rdata)
+  );
+
+  // VERDICT
+  always_comb begin
+    verdict           = '0;
+    verdict.job       = head.job;
+    verdict.verdict   = VD_FORWARD;
+    verdict.reason    = RSN_NONE;
+    verdict.action    = RA_ALERT;
+    verdict.gen       = cfg_generation;
+    verdict.restarted = job_restarted;
+    case (job_mode)
+      JM_SCAN: begin
+        verdict.matched  = (res_n_match != '0);
+        verdict.action   = res_strongest;
+        verdict.n_match  = res_n_match;
+        verdict.overflow = res_overflow;
+        verdict.match    = res_match;
+        if (res_block) begin
+          verdict.block_point = rule_block_point;
+        end
+        if ((res_n_match != '0) && (res_strongest != RA_ALERT)) begin
+          verdict.verdict = VD_DROP;
+          verdict.reason  = RSN_RULE;
+        end
+      end
+      JM_RETRANS: begin
+        verdict.verdict = VD_CLASS;
+        verdict.reason  = RSN_OVERLAP;
+      end
+      JM_BLOCK_DROP: begin
+        verdict.verdict     = VD_DROP;
+        verdict.reason      = RSN_BLOCKED;
+        verdict.block_point = ctx.point;
+        verdict.restarted   = 1'b0;
+      end
+      JM_BLOCK_FORWARD: begin
+        verdict.block_point = ctx.point;
+        verdict.restarted   = 1'b0;
+      end
+      JM_EMPTY: begin
+      end
+      default: begin
+      end
+    endcase
+  end
+
+  // VERDICT SLOT
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      out_valid <= 1'b0;
+    end else if (slot_write) begin
+      out_valid <= 1'b1;
+    end else if (out_ready) begin
+      out_valid <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (slot_write) begin
+      out_verdict     <= verdict;
+      out_gen_restart <= job_gen_restart;
+    end
+  end
+
+endmodule
