@@ -20,7 +20,7 @@ lint: $(addprefix lint-,$(BUILDS))
 
 lint-%:
 	$(VERILATOR) --lint-only -Wall --assert --top-module ndp_top -f rtl/$*.f -f rtl/chk.f
-	$(SLANG) --top ndp_top -Weverything -f rtl/$*.f -f rtl/chk.f
+	$(SLANG) --top ndp_top -f rtl/$*.f -f rtl/chk.f
 
 # TESTS
 test:

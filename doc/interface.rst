@@ -627,6 +627,10 @@ sequence number of the byte that completed the match).
   directions with ``RESET_FLOW`` until the entry is refilled or a new
   connection starts. RST generation is not built yet.
 
+A packet with a block or reset match is scanned to its end and all its
+matches count; its block point is that of the first block or reset match.
+Verdicts of a blocked direction carry the stored block point.
+
 The DFA state of a direction carries across its segments. A direction whose
 stored generation is older than the current one restarts at the start
 state, clears its records' current-generation bits, and raises a restart
