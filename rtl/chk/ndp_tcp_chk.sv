@@ -1,0 +1,128 @@
+// Rules of ndp_tcp: one output per lookup, forwarding hazards and output fields.
+module ndp_tcp_chk
+  import ndp_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    // PIPELINE
+    input logic                     s2_valid,
+    input logic                     s3_valid,
+    input logic                     s3_go,
+    input lk_status_e               s2_status,
+    input logic       [ENTRY_W-1:0] s2_entry,
+    input lk_status_e               s3_status,
+    input logic       [ENTRY_W-1:0] s3_entry,
+    input logic                     rule_job_valid,
+    input logic                     rule_cmd_valid,
+    input logic                     rule_wr_valid,
+
+    // OUTPUTS
+    input logic       job_valid,
+    input logic       job_ready,
+    input job_t       job_data,
+    input logic       cmd_valid,
+    input logic       cmd_ready,
+    input frame_cmd_t cmd_data,
+    input logic       wr_valid,
+    input logic       wr_ready,
+    input tcp_wr_t    wr_data
+);
+
+  function automatic logic tracked(input lk_status_e status);
+    return (status == LK_HIT) || (status == LK_NEW) || (status == LK_PICKUP) ||
+           (status == LK_RESET_CMD);
+  endfunction
+
+  // ONE OUTPUT PER LOOKUP
+  a_one_output :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    s3_go |-> (32'(rule_job_valid) + 32'(rule_cmd_valid) ==
+               32'(s3_status != LK_RESET_CMD)));
+
+  a_write_tracked :
+  assert property (@(posedge clk) disable iff (!rst_n) s3_go && rule_wr_valid |-> tracked(
+      s3_status
+  ) && (s3_status != LK_REJECT));
+
+  a_reset_writes :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    s3_go && (s3_status == LK_RESET_CMD) |-> rule_wr_valid);
+
+  // READ-MODIFY-WRITE WINDOW
+  // Two operations on one entry are never in S2 and S3 together.
+  a_no_entry_overlap :
+  assert property (@(posedge clk) disable iff (!rst_n) s2_valid && s3_valid && tracked(
+      s2_status
+  ) && tracked(
+      s3_status
+  ) |-> (s2_entry != s3_entry));
+
+  // OUTPUT HOLD
+  a_job_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    job_valid && !job_ready |=> job_valid && $stable(
+      job_data
+  ));
+
+  a_cmd_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    cmd_valid && !cmd_ready |=> cmd_valid && $stable(
+      cmd_data
+  ));
+
+  a_wr_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    wr_valid && !wr_ready |=> wr_valid && $stable(
+      wr_data
+  ));
+
+  // OUTPUT FIELDS
+  a_pseudo_job :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    job_valid && job_data.pseudo |->
+    (job_data.kind == SK_RESTART) && job_data.restart && !job_data.counted && !job_data.fresh);
+
+  a_tracked_job :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    job_valid && !job_data.pseudo |->
+    job_data.counted && !job_data.restart && (job_data.kind != SK_RESTART));
+
+  a_record_data :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    job_valid && job_data.rec_write |->
+    (job_data.kind == SK_INORDER) && (job_data.pay_len != '0));
+
+  a_cmd_reason :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    cmd_valid |-> (cmd_data.reason != RSN_NONE) && !cmd_data.bypass && !cmd_data.counted);
+
+  a_wr_state :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    wr_valid && wr_data.state_en |-> (wr_data.state != FS_FREE));
+
+endmodule
+
+bind ndp_tcp ndp_tcp_chk u_ndp_tcp_chk (
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .s2_valid      (s2_valid),
+    .s3_valid      (s3_valid),
+    .s3_go         (s3_go),
+    .s2_status     (s2_op.status),
+    .s2_entry      (s2_op.entry),
+    .s3_status     (s3_op.status),
+    .s3_entry      (s3_op.entry),
+    .rule_job_valid(rule_job_valid),
+    .rule_cmd_valid(rule_cmd_valid),
+    .rule_wr_valid (rule_wr_valid),
+    .job_valid     (job.valid),
+    .job_ready     (job.ready),
+    .job_data      (job.data),
+    .cmd_valid     (frame_cmd.valid),
+    .cmd_ready     (frame_cmd.ready),
+    .cmd_data      (frame_cmd.data),
+    .wr_valid      (tcp_wr.valid),
+    .wr_ready      (tcp_wr.ready),
+    .wr_data       (tcp_wr.data)
+);

@@ -1,0 +1,478 @@
+// Dispatcher: per-direction queues, ready FIFO and work-conserving dispatch.
+module ndp_disp
+  import ndp_pkg::*;
+  import ndp_disp_pkg::*;
+(
+    input logic           clk,
+    input logic           rst_n,
+    input cfg_t           cfg,
+          ndp_hs_if.dst   job,
+          ndp_ptab_if.src ptab,
+          ndp_sctx_if.src sctx,
+          ndp_eng_if.disp eng
+);
+
+  localparam int WR_FIFO_DEPTH = 8;
+  localparam int WR_FIFO_CNT_W = $clog2(WR_FIFO_DEPTH + 1);
+  localparam int WR_FIFO_LIMIT = WR_FIFO_DEPTH - 3;  // room for two in the pipeline
+  localparam int TAG_DEPTH = ENGINES;
+
+  // Only the quantum is used here.
+  /* verilator lint_off UNUSEDSIGNAL */
+  cfg_t unused_cfg;
+  /* verilator lint_on UNUSEDSIGNAL */
+  assign unused_cfg = cfg;
+
+  // SLOT SIGNALS
+  logic    [ENGINES-1:0]             slot_idle;
+  logic    [ENGINES-1:0]             slot_start;
+  logic    [ENGINES-1:0][ DIR_W-1:0] slot_dir;
+  logic    [ENGINES-1:0]             slot_q_valid;
+  qreq_t   [ENGINES-1:0]             slot_q_req;
+  logic    [ENGINES-1:0]             slot_q_grant;
+  logic    [ENGINES-1:0]             slot_q_rsp;
+  logic    [ENGINES-1:0]             slot_rd_valid;
+  logic    [ENGINES-1:0][CELL_W-1:0] slot_rd_handle;
+  logic    [ENGINES-1:0]             slot_rd_grant;
+  logic    [ENGINES-1:0]             slot_rd_rsp;
+  logic    [ENGINES-1:0]             slot_ld_valid;
+  logic    [ENGINES-1:0]             slot_ld_grant;
+  logic    [ENGINES-1:0]             slot_ld_rsp;
+  logic    [ENGINES-1:0]             slot_st_valid;
+  logic    [ENGINES-1:0]             slot_st_grant;
+  logic    [ENGINES-1:0]             slot_st_done;
+
+  // QUEUE STATE
+  logic                              init_done;
+  logic                              q_valid;
+  qreq_t                             q_req;
+  logic                              q_rsp_valid;
+  logic    [ SLOT_W-1:0]             q_rsp_slot;
+  logic    [COUNT_W-1:0]             q_rsp_count;
+  logic    [ CELL_W-1:0]             q_rsp_head;
+  logic                              ready_push;
+  logic    [  DIR_W-1:0]             ready_dir;
+  logic                              enq_push;
+  enq_wr_t                           enq_wr;
+
+  ndp_disp_queue u_queue (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .init_done (init_done),
+      .req_valid (q_valid),
+      .req       (q_req),
+      .req_job   (job.data),
+      .rsp_valid (q_rsp_valid),
+      .rsp_slot  (q_rsp_slot),
+      .rsp_count (q_rsp_count),
+      .rsp_head  (q_rsp_head),
+      .ready_push(ready_push),
+      .ready_dir (ready_dir),
+      .enq_push  (enq_push),
+      .enq_wr    (enq_wr)
+  );
+
+  // QUEUE OPERATION ARBITER
+  // Enqueues and slot operations take turns when both wait, so enqueues keep
+  // at least half of the queue pipeline however many slots are busy.
+  logic [WR_FIFO_CNT_W-1:0] wr_count;
+  logic                     enq_room;
+  logic                     enq_request;
+  logic                     enq_turn;
+  logic                     enq_grant;
+  logic [      ENGINES-1:0] slot_request;
+  logic [      ENGINES-1:0] slot_pick;
+
+  assign enq_room     = (wr_count <= WR_FIFO_CNT_W'(WR_FIFO_LIMIT));
+  assign enq_request  = init_done && job.valid && enq_room;
+  assign slot_request = init_done ? slot_q_valid : '0;
+  assign enq_grant    = enq_request && (enq_turn || !(|slot_request));
+
+  ndp_rr_arb #(
+      .N(ENGINES)
+  ) u_q_arb (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .req    (slot_request),
+      .advance(!enq_grant),
+      .grant  (slot_pick)
+  );
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      enq_turn <= 1'b0;
+    end else if (enq_request && (|slot_request)) begin
+      enq_turn <= !enq_grant;
+    end
+  end
+
+  assign q_valid      = enq_grant || (|slot_request);
+  assign slot_q_grant = enq_grant ? '0 : slot_pick;
+  assign job.ready    = enq_grant;
+
+  always_comb begin
+    q_req = '0;
+    if (enq_grant) begin
+      q_req.op        = QOP_ENQ;
+      q_req.dir_index = job_dir_index(job.data.pseudo, job.data.entry, job.data.dir);
+      q_req.handle    = job.data.handle;
+    end
+    for (int e = 0; e < ENGINES; e++) begin
+      if (slot_q_grant[e]) begin
+        q_req = q_req | slot_q_req[e];
+      end
+    end
+  end
+
+  always_comb begin
+    slot_q_rsp = '0;
+    slot_q_rsp[q_rsp_slot] = q_rsp_valid;
+  end
+
+  // READY FIFO
+  // Every direction in it has a queued packet and appears once, so it can
+  // never hold more entries than there are cells.
+  logic                       ready_valid;
+  logic                       ready_pop;
+  logic [          DIR_W-1:0] ready_head;
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic                       ready_in_ready;  // never low at a push, checked
+  logic [$clog2(CELLS+1)-1:0] ready_count;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic [        ENGINES-1:0] start_grant;
+
+  ndp_fifo #(
+      .WIDTH(DIR_W),
+      .DEPTH(CELLS)
+  ) u_ready_fifo (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (ready_push),
+      .in_ready (ready_in_ready),
+      .in_data  (ready_dir),
+      .out_valid(ready_valid),
+      .out_ready(ready_pop),
+      .out_data (ready_head),
+      .count    (ready_count)
+  );
+
+  ndp_rr_arb #(
+      .N(ENGINES)
+  ) u_start_arb (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .req    (slot_idle & {ENGINES{ready_valid}}),
+      .advance(1'b1),
+      .grant  (start_grant)
+  );
+
+  assign ready_pop  = ready_valid && (|slot_idle);
+  assign slot_start = start_grant;
+
+  // PACKET TABLE WRITES
+  // An enqueue writes its job at its own handle and, behind a non-empty
+  // queue, the link from the old tail; both leave through one port.
+  logic    wr_valid;
+  enq_wr_t wr_head;
+  logic    wr_link_phase;
+  logic    wr_pop;
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic    wr_in_ready;  // enqueues wait for room, checked
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  ndp_fifo #(
+      .WIDTH($bits(enq_wr_t)),
+      .DEPTH(WR_FIFO_DEPTH)
+  ) u_wr_fifo (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (enq_push),
+      .in_ready (wr_in_ready),
+      .in_data  (enq_wr),
+      .out_valid(wr_valid),
+      .out_ready(wr_pop),
+      .out_data (wr_head),
+      .count    (wr_count)
+  );
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      wr_link_phase <= 1'b0;
+    end else if (wr_valid && ptab.wr_ready) begin
+      wr_link_phase <= !wr_link_phase && wr_head.link;
+    end
+  end
+
+  assign wr_pop          = wr_valid && ptab.wr_ready && (wr_link_phase || !wr_head.link);
+  assign ptab.wr_valid   = wr_valid;
+  assign ptab.wr_handle  = wr_link_phase ? wr_head.tail : wr_head.job.handle;
+  assign ptab.wr_job_en  = !wr_link_phase;
+  assign ptab.wr_job     = wr_head.job;
+  assign ptab.wr_next_en = 1'b1;
+  assign ptab.wr_next    = wr_link_phase ? wr_head.job.handle : '0;
+
+  // PACKET TABLE READS
+  // A read leaves only when no table write is waiting, so it sees every job
+  // and link written by the enqueues ahead of its dequeue.
+  logic                           rd_valid_q;
+  logic [             CELL_W-1:0] rd_handle_q;
+  logic [             SLOT_W-1:0] rd_slot_q;
+  logic                           rd_load;
+  logic [            ENGINES-1:0] rd_pick;
+  logic [             SLOT_W-1:0] rd_pick_slot;
+  logic                           rd_tag_ready;
+  logic [             SLOT_W-1:0] rd_tag;
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic                           rd_tag_valid;  // set at every response, checked
+  logic [$clog2(TAG_DEPTH+1)-1:0] rd_tag_count;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic                           writes_idle;
+
+  assign writes_idle = (wr_count == '0) && !enq_push;
+  assign rd_load     = (!rd_valid_q || ptab.rd_ready) && writes_idle && rd_tag_ready &&
+                       (|slot_rd_valid);
+
+  ndp_rr_arb #(
+      .N(ENGINES)
+  ) u_rd_arb (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .req    (slot_rd_valid),
+      .advance(rd_load),
+      .grant  (rd_pick)
+  );
+
+  always_comb begin
+    rd_pick_slot = '0;
+    for (int e = 0; e < ENGINES; e++) begin
+      if (rd_pick[e]) begin
+        rd_pick_slot = SLOT_W'(e);
+      end
+    end
+  end
+
+  assign slot_rd_grant = rd_load ? rd_pick : '0;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      rd_valid_q <= 1'b0;
+    end else if (rd_load) begin
+      rd_valid_q <= 1'b1;
+    end else if (ptab.rd_ready) begin
+      rd_valid_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (rd_load) begin
+      rd_handle_q <= slot_rd_handle[rd_pick_slot];
+      rd_slot_q   <= rd_pick_slot;
+    end
+  end
+
+  assign ptab.rd_valid  = rd_valid_q;
+  assign ptab.rd_handle = rd_handle_q;
+
+  ndp_fifo #(
+      .WIDTH(SLOT_W),
+      .DEPTH(TAG_DEPTH)
+  ) u_rd_tags (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (rd_valid_q && ptab.rd_ready),
+      .in_ready (rd_tag_ready),
+      .in_data  (rd_slot_q),
+      .out_valid(rd_tag_valid),
+      .out_ready(ptab.rsp_valid),
+      .out_data (rd_tag),
+      .count    (rd_tag_count)
+  );
+
+  always_comb begin
+    slot_rd_rsp = '0;
+    slot_rd_rsp[rd_tag] = ptab.rsp_valid;
+  end
+
+  // SCAN PART LOADS
+  logic                           ld_valid_q;
+  logic [            ENTRY_W-1:0] ld_entry_q;
+  logic                           ld_dir_q;
+  logic [             SLOT_W-1:0] ld_slot_q;
+  logic                           ld_load;
+  logic [            ENGINES-1:0] ld_pick;
+  logic [             SLOT_W-1:0] ld_pick_slot;
+  logic                           ld_tag_ready;
+  logic [             SLOT_W-1:0] ld_tag;
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic                           ld_tag_valid;  // set at every response, checked
+  logic [$clog2(TAG_DEPTH+1)-1:0] ld_tag_count;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign ld_load = (!ld_valid_q || sctx.ld_ready) && ld_tag_ready && (|slot_ld_valid);
+
+  ndp_rr_arb #(
+      .N(ENGINES)
+  ) u_ld_arb (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .req    (slot_ld_valid),
+      .advance(ld_load),
+      .grant  (ld_pick)
+  );
+
+  always_comb begin
+    ld_pick_slot = '0;
+    for (int e = 0; e < ENGINES; e++) begin
+      if (ld_pick[e]) begin
+        ld_pick_slot = SLOT_W'(e);
+      end
+    end
+  end
+
+  assign slot_ld_grant = ld_load ? ld_pick : '0;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      ld_valid_q <= 1'b0;
+    end else if (ld_load) begin
+      ld_valid_q <= 1'b1;
+    end else if (sctx.ld_ready) begin
+      ld_valid_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (ld_load) begin
+      ld_entry_q <= slot_dir[ld_pick_slot][ENTRY_W:1];
+      ld_dir_q   <= slot_dir[ld_pick_slot][0];
+      ld_slot_q  <= ld_pick_slot;
+    end
+  end
+
+  assign sctx.ld_valid = ld_valid_q;
+  assign sctx.ld_entry = ld_entry_q;
+  assign sctx.ld_dir   = ld_dir_q;
+
+  ndp_fifo #(
+      .WIDTH(SLOT_W),
+      .DEPTH(TAG_DEPTH)
+  ) u_ld_tags (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (ld_valid_q && sctx.ld_ready),
+      .in_ready (ld_tag_ready),
+      .in_data  (ld_slot_q),
+      .out_valid(ld_tag_valid),
+      .out_ready(sctx.ld_rsp_valid),
+      .out_data (ld_tag),
+      .count    (ld_tag_count)
+  );
+
+  always_comb begin
+    slot_ld_rsp = '0;
+    slot_ld_rsp[ld_tag] = sctx.ld_rsp_valid;
+  end
+
+  // SCAN PART STORES
+  logic                    st_valid_q;
+  logic      [ENTRY_W-1:0] st_entry_q;
+  logic                    st_dir_q;
+  scan_dir_t               st_data_q;
+  logic      [ SLOT_W-1:0] st_slot_q;
+  logic                    st_load;
+  logic      [ENGINES-1:0] st_pick;
+  logic      [ SLOT_W-1:0] st_pick_slot;
+
+  assign st_load = (!st_valid_q || sctx.st_ready) && (|slot_st_valid);
+
+  ndp_rr_arb #(
+      .N(ENGINES)
+  ) u_st_arb (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .req    (slot_st_valid),
+      .advance(st_load),
+      .grant  (st_pick)
+  );
+
+  always_comb begin
+    st_pick_slot = '0;
+    for (int e = 0; e < ENGINES; e++) begin
+      if (st_pick[e]) begin
+        st_pick_slot = SLOT_W'(e);
+      end
+    end
+  end
+
+  assign slot_st_grant = st_load ? st_pick : '0;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      st_valid_q <= 1'b0;
+    end else if (st_load) begin
+      st_valid_q <= 1'b1;
+    end else if (sctx.st_ready) begin
+      st_valid_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (st_load) begin
+      st_entry_q <= slot_dir[st_pick_slot][ENTRY_W:1];
+      st_dir_q   <= slot_dir[st_pick_slot][0];
+      st_data_q  <= eng.done_ctx[st_pick_slot];
+      st_slot_q  <= st_pick_slot;
+    end
+  end
+
+  assign sctx.st_valid = st_valid_q;
+  assign sctx.st_entry = st_entry_q;
+  assign sctx.st_dir   = st_dir_q;
+  assign sctx.st_data  = st_data_q;
+
+  always_comb begin
+    slot_st_done = '0;
+    slot_st_done[st_slot_q] = st_valid_q && sctx.st_ready;
+  end
+
+  // SLOTS
+  for (genvar e = 0; e < ENGINES; e++) begin : g_slot
+    ndp_disp_slot #(
+        .SLOT(e)
+    ) u_slot (
+        .clk          (clk),
+        .rst_n        (rst_n),
+        .quantum      (cfg.quantum),
+        .idle         (slot_idle[e]),
+        .start        (slot_start[e]),
+        .start_dir    (ready_head),
+        .dir_index    (slot_dir[e]),
+        .q_req_valid  (slot_q_valid[e]),
+        .q_req        (slot_q_req[e]),
+        .q_grant      (slot_q_grant[e]),
+        .q_rsp_valid  (slot_q_rsp[e]),
+        .q_rsp_count  (q_rsp_count),
+        .q_rsp_head   (q_rsp_head),
+        .rd_req_valid (slot_rd_valid[e]),
+        .rd_req_handle(slot_rd_handle[e]),
+        .rd_grant     (slot_rd_grant[e]),
+        .rd_rsp_valid (slot_rd_rsp[e]),
+        .rd_rsp_job   (ptab.rsp_job),
+        .rd_rsp_next  (ptab.rsp_next),
+        .ld_req_valid (slot_ld_valid[e]),
+        .ld_grant     (slot_ld_grant[e]),
+        .ld_rsp_valid (slot_ld_rsp[e]),
+        .ld_rsp_data  (sctx.ld_rsp_data),
+        .st_req_valid (slot_st_valid[e]),
+        .st_grant     (slot_st_grant[e]),
+        .st_done      (slot_st_done[e]),
+        .cmd_valid    (eng.cmd_valid[e]),
+        .cmd          (eng.cmd[e]),
+        .cmd_ready    (eng.cmd_ready[e]),
+        .done_valid   (eng.done_valid[e]),
+        .done_ready   (eng.done_ready[e]),
+        .release_dir  (eng.release_dir[e])
+    );
+  end
+
+endmodule

@@ -1,0 +1,309 @@
+// Per-direction queue state: head, tail, count and flags, one operation a cycle.
+module ndp_disp_queue
+  import ndp_pkg::*;
+  import ndp_disp_pkg::*;
+(
+    input  logic clk,
+    input  logic rst_n,
+    output logic init_done,
+
+    // OPERATION, taken whenever valid and init_done
+    input logic  req_valid,
+    input qreq_t req,
+    input job_t  req_job,
+
+    // DEQ RESPONSE
+    output logic               rsp_valid,
+    output logic [ SLOT_W-1:0] rsp_slot,
+    output logic [COUNT_W-1:0] rsp_count,  // before the DEQ
+    output logic [ CELL_W-1:0] rsp_head,
+
+    // READY FIFO PUSH
+    output logic             ready_push,
+    output logic [DIR_W-1:0] ready_dir,
+
+    // PACKET TABLE WRITES
+    output logic    enq_push,
+    output enq_wr_t enq_wr
+);
+
+  // RESET SWEEP
+  // Counts and flags sit in RAM without reset, so every word is cleared
+  // before the first operation is taken.
+  logic [WORD_ADDR_W-1:0] init_addr;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      init_done <= 1'b0;
+      init_addr <= '0;
+    end else if (!init_done) begin
+      init_addr <= init_addr + WORD_ADDR_W'(1);
+      if (init_addr == WORD_ADDR_W'(WORDS - 1)) begin
+        init_done <= 1'b1;
+      end
+    end
+  end
+
+  // P0 READ
+  logic                   p0_valid;
+  logic [WORD_ADDR_W-1:0] p0_word;
+
+  assign p0_valid = req_valid && init_done;
+  assign p0_word  = req.dir_index[DIR_W-1:LANE_W];
+
+  // P1 REGISTER
+  logic  p1_valid;
+  qreq_t p1_req;
+  job_t  p1_job;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      p1_valid <= 1'b0;
+    end else begin
+      p1_valid <= p0_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (p0_valid) begin
+      p1_req <= req;
+      p1_job <= req_job;
+    end
+  end
+
+  // ARRAYS
+  logic                                  word_we;
+  logic [WORD_ADDR_W-1:0]                word_waddr;
+  logic [      LANES-1:0][LANE_BITS-1:0] word_wdata;
+  logic [      LANES-1:0][LANE_BITS-1:0] word_rdata;
+  logic [     CELL_W-1:0]                head_rdata;
+  logic [     CELL_W-1:0]                tail_rdata;
+
+  logic                                  p2_valid;
+  logic [      DIR_W-1:0]                p2_dir;
+  logic [     SLOT_W-1:0]                p2_slot;
+  logic [      LANES-1:0][LANE_BITS-1:0] p2_word;
+  logic                                  p2_head_we;
+  logic [     CELL_W-1:0]                p2_head;
+  logic                                  p2_tail_we;
+  logic [     CELL_W-1:0]                p2_tail;
+
+  assign word_we    = !init_done || p2_valid;
+  assign word_waddr = init_done ? p2_dir[DIR_W-1:LANE_W] : init_addr;
+  assign word_wdata = init_done ? p2_word : '0;
+
+  ndp_ram_1r1w #(
+      .WIDTH(LANES * LANE_BITS),
+      .DEPTH(WORDS)
+  ) u_word_ram (
+      .clk  (clk),
+      .we   (word_we),
+      .waddr(word_waddr),
+      .wdata(word_wdata),
+      .re   (p0_valid),
+      .raddr(p0_word),
+      .rdata(word_rdata)
+  );
+
+  ndp_ram_1r1w #(
+      .WIDTH(CELL_W),
+      .DEPTH(DIRS)
+  ) u_head_ram (
+      .clk  (clk),
+      .we   (p2_valid && p2_head_we),
+      .waddr(p2_dir),
+      .wdata(p2_head),
+      .re   (p0_valid),
+      .raddr(req.dir_index),
+      .rdata(head_rdata)
+  );
+
+  ndp_ram_1r1w #(
+      .WIDTH(CELL_W),
+      .DEPTH(DIRS)
+  ) u_tail_ram (
+      .clk  (clk),
+      .we   (p2_valid && p2_tail_we),
+      .waddr(p2_dir),
+      .wdata(p2_tail),
+      .re   (p0_valid),
+      .raddr(req.dir_index),
+      .rdata(tail_rdata)
+  );
+
+  // P1 BYPASS
+  // A read misses the writes of the two operations ahead of it, so their
+  // results are taken from the P2 and P3 registers instead.
+  logic                             p3_valid;
+  logic [ DIR_W-1:0]                p3_dir;
+  logic [ LANES-1:0][LANE_BITS-1:0] p3_word;
+  logic                             p3_head_we;
+  logic [CELL_W-1:0]                p3_head;
+  logic                             p3_tail_we;
+  logic [CELL_W-1:0]                p3_tail;
+
+  logic [ LANES-1:0][LANE_BITS-1:0] cur_word;
+  logic [CELL_W-1:0]                cur_head;
+  logic [CELL_W-1:0]                cur_tail;
+  logic                             p2_same_word;
+  logic                             p3_same_word;
+  logic                             p2_same_dir;
+  logic                             p3_same_dir;
+
+  assign p2_same_word = p2_valid && (p2_dir[DIR_W-1:LANE_W] == p1_req.dir_index[DIR_W-1:LANE_W]);
+  assign p3_same_word = p3_valid && (p3_dir[DIR_W-1:LANE_W] == p1_req.dir_index[DIR_W-1:LANE_W]);
+  assign p2_same_dir  = p2_valid && (p2_dir == p1_req.dir_index);
+  assign p3_same_dir  = p3_valid && (p3_dir == p1_req.dir_index);
+
+  always_comb begin
+    cur_word = word_rdata;
+    if (p2_same_word) begin
+      cur_word = p2_word;
+    end else if (p3_same_word) begin
+      cur_word = p3_word;
+    end
+    cur_head = head_rdata;
+    if (p2_same_dir && p2_head_we) begin
+      cur_head = p2_head;
+    end else if (p3_same_dir && p3_head_we) begin
+      cur_head = p3_head;
+    end
+    cur_tail = tail_rdata;
+    if (p2_same_dir && p2_tail_we) begin
+      cur_tail = p2_tail;
+    end else if (p3_same_dir && p3_tail_we) begin
+      cur_tail = p3_tail;
+    end
+  end
+
+  // P1 UPDATE
+  logic  [LANE_W-1:0]                lane_index;
+  lane_t                             lane;
+  lane_t                             lane_next;
+  logic  [ LANES-1:0][LANE_BITS-1:0] word_next;
+  logic                              head_we;
+  logic  [CELL_W-1:0]                head_next;
+  logic                              tail_we;
+  logic                              make_ready;
+
+  assign lane_index = p1_req.dir_index[LANE_W-1:0];
+  assign lane       = lane_t'(cur_word[lane_index]);
+
+  always_comb begin
+    lane_next  = lane;
+    head_we    = 1'b0;
+    head_next  = p1_req.handle;
+    tail_we    = 1'b0;
+    make_ready = 1'b0;
+    unique case (p1_req.op)
+      QOP_ENQ: begin
+        lane_next.count = lane.count + COUNT_W'(1);
+        tail_we         = 1'b1;
+        head_we         = (lane.count == '0);
+        if (!lane.in_service && !lane.queued) begin
+          lane_next.queued = 1'b1;
+          make_ready       = 1'b1;
+        end
+      end
+      QOP_DEQ: begin
+        lane_next.count = lane.count - COUNT_W'(1);
+        if (p1_req.first) begin
+          lane_next.in_service = 1'b1;
+          lane_next.queued     = 1'b0;
+        end
+      end
+      QOP_HEAD: begin
+        head_we = 1'b1;
+      end
+      QOP_REL: begin
+        lane_next.in_service = 1'b0;
+        if (lane.count != '0) begin
+          lane_next.queued = 1'b1;
+          make_ready       = 1'b1;
+        end
+      end
+      default: begin
+      end
+    endcase
+  end
+
+  always_comb begin
+    word_next             = cur_word;
+    word_next[lane_index] = lane_next;
+  end
+
+  // P2 REGISTER
+  logic               p2_ready;
+  logic               p2_deq;
+  logic               p2_enq;
+  logic [COUNT_W-1:0] p2_count;
+  logic [ CELL_W-1:0] p2_old_head;
+  logic [ CELL_W-1:0] p2_old_tail;
+  job_t               p2_job;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      p2_valid <= 1'b0;
+    end else begin
+      p2_valid <= p1_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (p1_valid) begin
+      p2_dir      <= p1_req.dir_index;
+      p2_slot     <= p1_req.slot;
+      p2_word     <= word_next;
+      p2_head_we  <= head_we;
+      p2_head     <= head_next;
+      p2_tail_we  <= tail_we;
+      p2_tail     <= p1_req.handle;
+      p2_ready    <= make_ready;
+      p2_deq      <= (p1_req.op == QOP_DEQ);
+      p2_enq      <= (p1_req.op == QOP_ENQ);
+      p2_count    <= lane.count;
+      p2_old_head <= cur_head;
+      p2_old_tail <= cur_tail;
+      p2_job      <= p1_job;
+    end
+  end
+
+  // P2 OUTPUTS
+  assign rsp_valid  = p2_valid && p2_deq;
+  assign rsp_slot   = p2_slot;
+  assign rsp_count  = p2_count;
+  assign rsp_head   = p2_old_head;
+
+  assign ready_push = p2_valid && p2_ready;
+  assign ready_dir  = p2_dir;
+
+  assign enq_push   = p2_valid && p2_enq;
+
+  always_comb begin
+    enq_wr      = '0;
+    enq_wr.job  = p2_job;
+    enq_wr.link = (p2_count != '0);
+    enq_wr.tail = p2_old_tail;
+  end
+
+  // P3 REGISTER
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      p3_valid <= 1'b0;
+    end else begin
+      p3_valid <= p2_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (p2_valid) begin
+      p3_dir     <= p2_dir;
+      p3_word    <= p2_word;
+      p3_head_we <= p2_head_we;
+      p3_head    <= p2_head;
+      p3_tail_we <= p2_tail_we;
+      p3_tail    <= p2_tail;
+    end
+  end
+
+endmodule
