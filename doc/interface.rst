@@ -532,8 +532,10 @@ flow state. The rules apply in this order.
      ``OUT_WINDOW``. It synchronizes *d* the same way and gives W[o] = ack +
      window (unscaled). Window scaling is on for the flow only when both
      SYNs carried the option; otherwise both shifts are 0.
-   * A SYN of a synchronized direction with seq + 1 = N[d] is a
-     retransmitted SYN and is forwarded with no state change.
+   * A SYN of a synchronized direction with seq + 1 = N[d], no data and no
+     FIN is a retransmitted SYN and is forwarded with no state change.
+   * Data on a SYN or SYN-ACK is in order: it is scanned and takes a record
+     slot like any in-order data.
    * Every other SYN: ``SYN_EST``.
 
 #. A direction that is not synchronized in an established (picked-up) flow
