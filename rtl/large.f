@@ -30,6 +30,7 @@ rtl/pbuf/ndp_pbuf_wr.sv
 rtl/flow/ndp_flow.sv
 rtl/flow/ndp_flow_hash.sv
 rtl/flow/ndp_flow_mshr.sv
+rtl/flow/ndp_flow_resolve.sv
 rtl/flow/ndp_flow_store.sv
 rtl/flow/ndp_flow_tags.sv
 rtl/flow/ndp_flow_wb.sv

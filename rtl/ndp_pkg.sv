@@ -1,6 +1,10 @@
 // Build parameters, record layouts and descriptor types of the block.
 package ndp_pkg;
 
+  // The package is the build table: some figures and field positions are
+  // for documents and checkers, not every build uses every one.
+  /* verilator lint_off UNUSEDPARAM */
+
   // BUILD SELECTION
 `ifdef NDP_SMALL
   localparam bit SMALL = 1'b1;
@@ -428,7 +432,11 @@ package ndp_pkg;
   localparam int IMG_ROW_BEATS    = STATES; // one row a state
   localparam logic [31:0] IMG_MAGIC = 32'h4E445046;  // "NDPF"
 
+  /* verilator lint_on UNUSEDPARAM */
+
   // HELPERS
+  // Field extractors read part of the point on purpose.
+  /* verilator lint_off UNUSEDSIGNAL */
   function automatic logic [STATE_W-1:0] point_state(input logic [31:0] point);
     return point[PT_STATE_LSB +: STATE_W];
   endfunction
@@ -456,5 +464,7 @@ package ndp_pkg;
   function automatic logic seq_le(input logic [31:0] a, input logic [31:0] b);
     return (a == b) || seq_lt(a, b);
   endfunction
+
+  /* verilator lint_on UNUSEDSIGNAL */
 
 endpackage

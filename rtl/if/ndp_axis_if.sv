@@ -15,8 +15,11 @@ interface ndp_axis_if #(
   logic [DATA_W-1:0]   tdata;
   logic [DATA_W/8-1:0] tkeep;
   logic                tlast;
+  // Sideband fields that a given stream does not use are left unread.
+  /* verilator lint_off UNUSEDSIGNAL */
   logic [USER_W-1:0]   tuser;
   logic [DEST_W-1:0]   tdest;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   modport src (output tvalid, output tdata, output tkeep, output tlast, output tuser, output tdest,
                input tready);

@@ -33,7 +33,9 @@ module ndp_top
   input  logic                   s_axil_awvalid,
   output logic                   s_axil_awready,
   input  logic [AXIL_ADDR_W-1:0] s_axil_awaddr,
-  input  logic [2:0]             s_axil_awprot,
+  /* verilator lint_off UNUSEDSIGNAL */
+  input  logic [2:0]             s_axil_awprot,      // protection carries no meaning here
+  /* verilator lint_on UNUSEDSIGNAL */
   input  logic                   s_axil_wvalid,
   output logic                   s_axil_wready,
   input  logic [AXIL_DATA_W-1:0] s_axil_wdata,
@@ -44,7 +46,9 @@ module ndp_top
   input  logic                   s_axil_arvalid,
   output logic                   s_axil_arready,
   input  logic [AXIL_ADDR_W-1:0] s_axil_araddr,
+  /* verilator lint_off UNUSEDSIGNAL */
   input  logic [2:0]             s_axil_arprot,
+  /* verilator lint_on UNUSEDSIGNAL */
   output logic                   s_axil_rvalid,
   input  logic                   s_axil_rready,
   output logic [AXIL_DATA_W-1:0] s_axil_rdata,

@@ -1,0 +1,780 @@
+// Miss status holding registers, parked descriptors and the DRAM read side.
+module ndp_flow_mshr
+  import ndp_pkg::*;
+  import ndp_flow_pkg::*;
+(
+    input logic              clk,
+    input logic              rst_n,
+    input cfg_t              cfg,
+    input logic [TIME_W-1:0] now,
+
+    // TABLE VIEW FOR THE SET PIPELINE
+    output logic [ MSHRS-1:0]               mshr_valid,
+    output logic [ MSHRS-1:0][BUCKET_W-1:0] mshr_bucket,
+    output logic [ MSHRS-1:0]               mshr_walk,
+    output logic [ MSHRS-1:0]               mshr_reading,     // bucket read in flight
+    output logic                            mshr_free_valid,
+    output logic [MSHR_W-1:0]               mshr_free_idx,
+    output logic                            park_free_valid,
+    output logic                            ovf_busy,
+    output logic                            ovf_walk,
+    output logic [PARK_W-1:0]               park_free_slot,
+
+    // OUTCOMES FROM THE SET PIPELINE
+    input logic                     park_en,
+    input logic                     park_new,
+    input logic                     park_ovf,
+    input logic                     alloc_en,
+    input logic      [  MSHR_W-1:0] park_mshr,
+    input logic      [  PARK_W-1:0] park_slot,
+    input desc_t                    park_desc,
+    input logic      [BUCKET_W-1:0] alloc_bucket,
+    input logic      [    WAYS-1:0] alloc_cached,
+    input logic                     replay_done,
+    input logic                     replay_repark,
+    input logic                     replay_free,
+    input logic                     replay_ovf,
+    input logic      [  MSHR_W-1:0] replay_mshr,
+    input logic      [  PARK_W-1:0] replay_slot,
+    input flow_key_t                replay_done_key,
+    input logic                     replay_done_syn,
+    input logic                     install_done,
+    input logic                     install_ok,
+    input logic      [  MSHR_W-1:0] install_mshr,
+    input logic                     evict_en,
+    input logic      [BUCKET_W-1:0] evict_bucket,
+    input logic      [         1:0] evict_dway,
+    input logic                     evict_dirty,
+    input logic                     pin_evt,
+    input logic      [   SET_W-1:0] pin_evt_set,
+
+    // REQUESTS TO THE SET PIPELINE
+    output logic      replay_valid,
+    output replay_t   replay_req,
+    input  logic      replay_grant,
+    output desc_t     replay_desc,
+    output logic      install_valid,
+    output install_t  install_req,
+    input  logic      install_grant,
+    output flow_key_t install_key,
+
+    // WRITE-BACK BUFFER
+    input logic [WB_SLOTS-1:0]               wb_busy,
+    input logic [WB_SLOTS-1:0][BUCKET_W-1:0] wb_bucket,
+    input logic                              wb_free_evt,
+
+    // FILLED RECORDS
+    input  logic                rec_re,
+    input  logic [  MSHR_W-1:0] rec_ridx,
+    output logic [RECORD_W-1:0] rec_rdata,
+
+    // DRAM READS
+    output logic                  arvalid,
+    input  logic                  arready,
+    output logic [  AXI_ID_W-1:0] arid,
+    output logic [AXI_ADDR_W-1:0] araddr,
+    output logic [           7:0] arlen,
+    output logic [           2:0] arsize,
+    output logic [           1:0] arburst,
+    input  logic                  rvalid,
+    input  logic [  AXI_ID_W-1:0] rid,
+    input  logic [    DATA_W-1:0] rdata,
+    input  logic                  rlast,
+    output logic                  rready,
+
+    output logic idle
+);
+
+  // Only the table bases, the bucket count and the miss policies are used here.
+  /* verilator lint_off UNUSEDSIGNAL */
+  cfg_t unused_cfg;
+  /* verilator lint_on UNUSEDSIGNAL */
+  assign unused_cfg = cfg;
+
+  localparam int COUNT_W = PARK_W + 1;
+  localparam int REST_LSB = $bits(scan_ctx_t) + $bits(tcp_ctx_t);
+
+  typedef enum logic [3:0] {
+    M_IDLE,
+    M_WAIT_WB,
+    M_AR_BUCKET,
+    M_R_BUCKET,
+    M_RESOLVE,
+    M_RESOLVING,
+    M_AR_RECORD,
+    M_R_RECORD,
+    M_INSTALL,
+    M_INSTALLING,
+    M_WAIT_VICTIM,
+    M_WALK
+  } mshr_state_e;
+
+  // PER MSHR
+  mshr_state_e                  state_q          [     MSHRS];
+  logic        [  BUCKET_W-1:0] bucket_q         [     MSHRS];
+  logic        [      WAYS-1:0] cached_q         [     MSHRS];
+  logic        [      WAYS-1:0] tried_q          [     MSHRS];
+  logic                         stale_q          [     MSHRS];
+  logic                         head_syn_q       [     MSHRS];
+  logic        [REST_KEY_W-1:0] key_rest_q       [     MSHRS];
+  logic        [           1:0] cand_q           [     MSHRS];
+  install_t                     install_q        [     MSHRS];
+  logic                         forced_q         [     MSHRS];
+  logic                         fresh_q          [     MSHRS];
+  logic                         pinned_q         [     MSHRS];
+  lk_status_e                   fstatus_q        [     MSHRS];
+  reason_e                      freason_q        [     MSHRS];
+  logic        [    PARK_W-1:0] head_q           [     MSHRS];
+  logic        [    PARK_W-1:0] tail_q           [     MSHRS];
+  logic        [   COUNT_W-1:0] count_q          [     MSHRS];
+  logic        [    PARK_W-1:0] next_head_q      [     MSHRS];
+  logic        [    PARK_W-1:0] next_tail_q      [     MSHRS];
+  logic        [   COUNT_W-1:0] next_count_q     [     MSHRS];
+  logic        [           1:0] inflight_q       [     MSHRS];
+  logic                         beat_q           [     MSHRS];
+
+  // PARK STORE LINKS
+  logic        [    PARK_W-1:0] park_next_q      [PARK_DEPTH];
+  logic        [PARK_DEPTH-1:0] park_free_q;
+  logic        [  BUCKET_W-1:0] park_bucket_q    [PARK_DEPTH];
+
+  // OVERFLOW LIST STATE
+  logic                         ovf_walk_q;
+  logic        [    PARK_W-1:0] ovf_head_q;
+  logic        [    PARK_W-1:0] ovf_tail_q;
+  logic        [      PARK_W:0] ovf_count_q;
+  logic        [    PARK_W-1:0] ovf_next_head_q;
+  logic        [    PARK_W-1:0] ovf_next_tail_q;
+  logic        [      PARK_W:0] ovf_next_count_q;
+  logic        [           1:0] ovf_fly_q;
+  logic                         ovf_installing;
+  logic                         ovf_want;
+  logic                         ovf_start;
+
+  // ARBITERS
+  logic        [     MSHRS-1:0] walk_req;
+  logic        [     MSHRS-1:0] walk_gnt;
+  logic        [    MSHR_W-1:0] walk_idx;
+  logic        [     MSHRS-1:0] inst_req;
+  logic        [     MSHRS-1:0] inst_gnt;
+  logic        [    MSHR_W-1:0] inst_idx;
+  logic        [     MSHRS-1:0] res_req;
+  logic        [     MSHRS-1:0] res_gnt;
+  logic        [    MSHR_W-1:0] res_idx;
+  logic                         res_start;
+  logic        [     MSHRS-1:0] ar_req;
+  logic        [     MSHRS-1:0] ar_gnt;
+  logic        [    MSHR_W-1:0] ar_idx;
+  logic                         ar_load;
+
+  // RESOLVER
+  logic                         res2_valid;
+  logic        [    MSHR_W-1:0] res2_idx;
+  logic                         res_pickup;
+  logic                         res_found;
+  logic                         res_alloc;
+  logic                         res_full;
+  logic        [           1:0] res_way;
+  flow_state_e                  res_way_state;
+  logic        [    TIME_W-1:0] res_way_last;
+
+  // READ DATA
+  logic        [    MSHR_W-1:0] r_idx;
+  logic                         r_fire;
+  logic                         r_bucket;
+  logic                         r_record;
+  logic                         r_rest_match;
+  logic                         key_we;
+  logic        [    MSHR_W-1:0] key_waddr;
+  flow_key_t                    key_wdata;
+  logic                         wb_hit           [     MSHRS];
+  logic        [     MSHRS-1:0] evict_stale;
+
+  // ENCODERS
+  function automatic logic [MSHR_W-1:0] enc_mshr(input logic [MSHRS-1:0] onehot);
+    logic [MSHR_W-1:0] idx;
+    idx = '0;
+    for (int m = 0; m < MSHRS; m++) begin
+      if (onehot[m]) begin
+        idx = MSHR_W'(m);
+      end
+    end
+    return idx;
+  endfunction
+
+  // TABLE VIEW
+  always_comb begin
+    mshr_free_valid = 1'b0;
+    mshr_free_idx   = '0;
+    for (int m = MSHRS - 1; m >= 0; m--) begin
+      mshr_valid[m] = state_q[m] != M_IDLE;
+      mshr_bucket[m] = bucket_q[m];
+      mshr_walk[m] = state_q[m] == M_WALK;
+      mshr_reading[m] = state_q[m] == M_R_BUCKET;
+      if (state_q[m] == M_IDLE) begin
+        mshr_free_valid = 1'b1;
+        mshr_free_idx   = MSHR_W'(m);
+      end
+    end
+    park_free_valid = |park_free_q;
+    park_free_slot  = '0;
+    for (int p = PARK_DEPTH - 1; p >= 0; p--) begin
+      if (park_free_q[p]) begin
+        park_free_slot = PARK_W'(p);
+      end
+    end
+  end
+
+  assign idle = !(|mshr_valid) && !ovf_busy;
+
+  // DIRTY EVICTIONS OF A BUCKET
+  always_comb begin
+    for (int m = 0; m < MSHRS; m++) begin
+      evict_stale[m] = evict_en && evict_dirty && evict_bucket == bucket_q[m];
+    end
+  end
+
+  // WRITES IN FLIGHT TO A BUCKET
+  always_comb begin
+    for (int m = 0; m < MSHRS; m++) begin
+      wb_hit[m] = 1'b0;
+      for (int s = 0; s < WB_SLOTS; s++) begin
+        if (wb_busy[s] && wb_bucket[s] == bucket_q[m]) begin
+          wb_hit[m] = 1'b1;
+        end
+      end
+    end
+  end
+
+  // REQUESTS
+  always_comb begin
+    for (int m = 0; m < MSHRS; m++) begin
+      walk_req[m] = state_q[m] == M_WALK && count_q[m] != '0;
+      inst_req[m] = state_q[m] == M_INSTALL;
+      res_req[m]  = state_q[m] == M_RESOLVE;
+      ar_req[m]   = (state_q[m] == M_AR_BUCKET && !wb_hit[m]) || state_q[m] == M_AR_RECORD;
+    end
+  end
+
+  ndp_rr_arb #(
+      .N(MSHRS)
+  ) u_walk_arb (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .req    (walk_req),
+      .advance(replay_grant && !ovf_walk_q),
+      .grant  (walk_gnt)
+  );
+
+  ndp_rr_arb #(
+      .N(MSHRS)
+  ) u_inst_arb (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .req    (inst_req),
+      .advance(install_grant),
+      .grant  (inst_gnt)
+  );
+
+  ndp_rr_arb #(
+      .N(MSHRS)
+  ) u_res_arb (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .req    (res_req),
+      .advance(res_start),
+      .grant  (res_gnt)
+  );
+
+  ndp_rr_arb #(
+      .N(MSHRS)
+  ) u_ar_arb (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .req    (ar_req),
+      .advance(ar_load),
+      .grant  (ar_gnt)
+  );
+
+  assign walk_idx  = enc_mshr(walk_gnt);
+  assign inst_idx  = enc_mshr(inst_gnt);
+  assign res_idx   = enc_mshr(res_gnt);
+  assign ar_idx    = enc_mshr(ar_gnt);
+  assign res_start = |res_req;
+
+  // The overflow list replays alone: no MSHR walks or installs meanwhile.
+  always_comb begin
+    replay_valid      = |walk_req;
+    replay_req        = '0;
+    replay_req.mshr   = walk_idx;
+    replay_req.bucket = bucket_q[walk_idx];
+    replay_req.slot   = head_q[walk_idx];
+    replay_req.forced = forced_q[walk_idx];
+    replay_req.fresh  = fresh_q[walk_idx];
+    replay_req.pinned = pinned_q[walk_idx];
+    replay_req.status = fstatus_q[walk_idx];
+    replay_req.reason = freason_q[walk_idx];
+    if (ovf_walk_q) begin
+      replay_valid        = ovf_count_q != '0;
+      replay_req          = '0;
+      replay_req.bucket   = park_bucket_q[ovf_head_q];
+      replay_req.slot     = ovf_head_q;
+      replay_req.overflow = 1'b1;
+    end
+  end
+
+  assign install_valid = |inst_req && !ovf_walk_q && !ovf_want;
+  assign install_req   = install_q[inst_idx];
+
+  // PARKED DESCRIPTORS
+  ndp_ram_1r1w #(
+      .WIDTH($bits(desc_t)),
+      .DEPTH(PARK_DEPTH)
+  ) u_park_ram (
+      .clk  (clk),
+      .we   (park_en && park_new),
+      .waddr(park_slot),
+      .wdata(park_desc),
+      .re   (replay_grant),
+      .raddr(ovf_walk_q ? ovf_head_q : head_q[walk_idx]),
+      .rdata(replay_desc)
+  );
+
+  // RESOLUTION KEYS, one copy for the resolver and one for installs
+  always_comb begin
+    key_we    = 1'b0;
+    key_waddr = park_mshr;
+    key_wdata = park_desc.key;
+    if (alloc_en) begin
+      key_we = 1'b1;
+    end else if (replay_repark && !replay_ovf && next_count_q[replay_mshr] == '0) begin
+      key_we    = 1'b1;
+      key_waddr = replay_mshr;
+      key_wdata = replay_done_key;
+    end
+  end
+
+  ndp_ram_1r1w #(
+      .WIDTH(KEY_W),
+      .DEPTH(MSHRS)
+  ) u_inst_key_ram (
+      .clk  (clk),
+      .we   (key_we),
+      .waddr(key_waddr),
+      .wdata(key_wdata),
+      .re   (install_grant),
+      .raddr(inst_idx),
+      .rdata(install_key)
+  );
+
+  // BUCKET COPIES AND FILLED RECORDS
+  // Read IDs carry the MSHR index in their low bits, and the rest is fixed.
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [AXI_ID_W-1:0] unused_rid;
+  /* verilator lint_on UNUSEDSIGNAL */
+  assign unused_rid = rid;
+  assign r_idx    = rid[MSHR_W-1:0];
+  assign r_fire   = rvalid && rready;
+  assign r_bucket = r_fire && state_q[r_idx] == M_R_BUCKET;
+  assign r_record = r_fire && state_q[r_idx] == M_R_RECORD;
+
+  always_ff @(posedge clk) begin
+    rready <= rst_n;
+  end
+
+  ndp_ram_1r1w #(
+      .WIDTH(DATA_W),
+      .DEPTH(MSHRS)
+  ) u_rec0_ram (
+      .clk  (clk),
+      .we   (r_record && !beat_q[r_idx]),
+      .waddr(r_idx),
+      .wdata(rdata),
+      .re   (rec_re),
+      .raddr(rec_ridx),
+      .rdata(rec_rdata[DATA_W-1:0])
+  );
+
+  ndp_ram_1r1w #(
+      .WIDTH(DATA_W),
+      .DEPTH(MSHRS)
+  ) u_rec1_ram (
+      .clk  (clk),
+      .we   (r_record && beat_q[r_idx]),
+      .waddr(r_idx),
+      .wdata(rdata),
+      .re   (rec_re),
+      .raddr(rec_ridx),
+      .rdata(rec_rdata[RECORD_W-1:DATA_W])
+  );
+
+  assign r_rest_match = rdata[REST_LSB-DATA_W+:REST_KEY_W] == key_rest_q[r_idx];
+
+  // RESOLVER
+  ndp_flow_resolve u_resolve (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .midstream  (cfg.midstream),
+      .start      (res_start),
+      .start_idx  (res_idx),
+      .copy_we    (r_bucket),
+      .copy_beat  (beat_q[r_idx]),
+      .copy_idx   (r_idx),
+      .copy_wdata (rdata),
+      .key_we     (key_we),
+      .key_waddr  (key_waddr),
+      .key_wdata  (key_wdata[TAG_KEY_W-1:0]),
+      .done_cached(cached_q[res2_idx]),
+      .done_tried (tried_q[res2_idx]),
+      .done_syn   (head_syn_q[res2_idx]),
+      .done_valid (res2_valid),
+      .done_idx   (res2_idx),
+      .found      (res_found),
+      .alloc      (res_alloc),
+      .full       (res_full),
+      .pickup     (res_pickup),
+      .way        (res_way),
+      .way_state  (res_way_state),
+      .way_last   (res_way_last)
+  );
+
+  // DRAM READ ADDRESS
+  assign ar_load = |ar_req && (!arvalid || arready);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      arvalid <= 1'b0;
+    end else if (!arvalid || arready) begin
+      arvalid <= |ar_req;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (ar_load) begin
+      arid <= {1'b0, (AXI_ID_W - 1)'(ar_idx)};
+      if (state_q[ar_idx] == M_AR_BUCKET) begin
+        araddr <= cfg.bucket_base + (AXI_ADDR_W'(bucket_q[ar_idx]) << 7);
+      end else begin
+        araddr <= cfg.record_base + (AXI_ADDR_W'({bucket_q[ar_idx], cand_q[ar_idx]}) << 7);
+      end
+    end
+  end
+
+  assign arlen   = 8'd1;
+  assign arsize  = 3'd6;
+  assign arburst = 2'b01;
+
+  // PARK LINKS
+  always_ff @(posedge clk) begin
+    if (park_en && park_ovf && ovf_count_q != '0) begin
+      park_next_q[ovf_tail_q] <= park_slot;
+    end
+    if (park_en && !park_ovf && count_q[park_mshr] != '0 && !alloc_en) begin
+      park_next_q[tail_q[park_mshr]] <= park_slot;
+    end
+    if (replay_repark && replay_ovf && ovf_next_count_q != '0) begin
+      park_next_q[ovf_next_tail_q] <= replay_slot;
+    end
+    if (replay_repark && !replay_ovf && next_count_q[replay_mshr] != '0) begin
+      park_next_q[next_tail_q[replay_mshr]] <= replay_slot;
+    end
+    if (park_en && park_new) begin
+      park_bucket_q[park_slot] <= alloc_bucket;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      park_free_q <= '1;
+    end else begin
+      if (park_en && park_new) begin
+        park_free_q[park_slot] <= 1'b0;
+      end
+      if (replay_free) begin
+        park_free_q[replay_slot] <= 1'b1;
+      end
+    end
+  end
+
+  // OVERFLOW LIST
+  // Misses that found no MSHR wait here in arrival order. The list replays
+  // once an MSHR is free and every MSHR walk has ended, and the misses it
+  // cannot place go to a second list that becomes the list after the walk.
+  always_comb begin
+    ovf_installing = 1'b0;
+    for (int m = 0; m < MSHRS; m++) begin
+      if (state_q[m] == M_INSTALLING) begin
+        ovf_installing = 1'b1;
+      end
+    end
+  end
+
+  assign ovf_want  = ovf_count_q != '0 && mshr_free_valid;
+  assign ovf_start = ovf_want && !ovf_walk_q && !(|mshr_walk) && !ovf_installing;
+  assign ovf_busy  = ovf_count_q != '0 || ovf_next_count_q != '0 || ovf_walk_q;
+  assign ovf_walk  = ovf_walk_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      ovf_walk_q       <= 1'b0;
+      ovf_count_q      <= '0;
+      ovf_next_count_q <= '0;
+      ovf_fly_q        <= '0;
+    end else begin
+      logic [COUNT_W-1:0] cnt;
+      logic [COUNT_W-1:0] ncnt;
+      logic [        1:0] fly;
+      logic               popped;
+      logic               returned;
+      cnt      = ovf_count_q;
+      ncnt     = ovf_next_count_q;
+      fly      = ovf_fly_q;
+      popped   = replay_grant && ovf_walk_q;
+      returned = replay_done && replay_ovf;
+      if (park_en && park_ovf) begin
+        if (cnt == '0) begin
+          ovf_head_q <= park_slot;
+        end
+        ovf_tail_q <= park_slot;
+        cnt = cnt + COUNT_W'(1);
+      end
+      if (popped) begin
+        ovf_head_q <= park_next_q[ovf_head_q];
+        cnt = cnt - COUNT_W'(1);
+      end
+      fly = fly + 2'(popped) - 2'(returned);
+      if (returned && replay_repark) begin
+        if (ncnt == '0) begin
+          ovf_next_head_q <= replay_slot;
+        end
+        ovf_next_tail_q <= replay_slot;
+        ncnt = ncnt + COUNT_W'(1);
+      end
+      if (ovf_start) begin
+        ovf_walk_q <= 1'b1;
+      end else if (ovf_walk_q && cnt == '0 && fly == '0) begin
+        ovf_walk_q <= 1'b0;
+        if (ncnt != '0) begin
+          ovf_head_q <= (returned && replay_repark && ovf_next_count_q == '0) ? replay_slot
+                                                                            : ovf_next_head_q;
+          ovf_tail_q <= (returned && replay_repark) ? replay_slot : ovf_next_tail_q;
+          cnt  = ncnt;
+          ncnt = '0;
+        end
+      end
+      ovf_count_q      <= cnt;
+      ovf_next_count_q <= ncnt;
+      ovf_fly_q        <= fly;
+    end
+  end
+
+  // MSHR STATE
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      for (int m = 0; m < MSHRS; m++) begin
+        state_q[m]      <= M_IDLE;
+        count_q[m]      <= '0;
+        next_count_q[m] <= '0;
+        inflight_q[m]   <= '0;
+        stale_q[m]      <= 1'b0;
+        forced_q[m]     <= 1'b0;
+        fresh_q[m]      <= 1'b0;
+        pinned_q[m]     <= 1'b0;
+        beat_q[m]       <= 1'b0;
+        cached_q[m]     <= '0;
+        tried_q[m]      <= '0;
+      end
+    end else begin
+      for (int m = 0; m < MSHRS; m++) begin
+        mshr_state_e               st;
+        logic        [COUNT_W-1:0] cnt;
+        logic        [COUNT_W-1:0] ncnt;
+        logic        [        1:0] fly;
+        logic                      popped;
+        logic                      returned;
+        st       = state_q[m];
+        cnt      = count_q[m];
+        ncnt     = next_count_q[m];
+        fly      = inflight_q[m];
+        popped   = replay_grant && !ovf_walk_q && walk_idx == MSHR_W'(m);
+        returned = replay_done && !replay_ovf && replay_mshr == MSHR_W'(m);
+
+        // allocation and parking
+        if (alloc_en && park_mshr == MSHR_W'(m)) begin
+          st = M_WAIT_WB;
+          bucket_q[m] <= alloc_bucket;
+          cached_q[m] <= alloc_cached;
+          tried_q[m]  <= '0;
+          stale_q[m]  <= 1'b0;
+          forced_q[m] <= 1'b0;
+          fresh_q[m]  <= 1'b0;
+          head_q[m]   <= park_slot;
+          cnt  = '0;
+          ncnt = '0;
+          head_syn_q[m] <= park_desc.flags[TCP_SYN] && !park_desc.flags[TCP_ACK];
+          key_rest_q[m] <= park_desc.key[KEY_W-1:TAG_KEY_W];
+        end
+        if (park_en && !park_ovf && park_mshr == MSHR_W'(m)) begin
+          if (cnt == '0) begin
+            head_q[m] <= park_slot;
+          end
+          tail_q[m] <= park_slot;
+          cnt = cnt + COUNT_W'(1);
+        end
+
+        // evictions of this bucket's ways
+        if (evict_en && st != M_IDLE && evict_bucket == bucket_q[m]) begin
+          cached_q[m][evict_dway] <= 1'b0;
+          if (evict_dirty) begin
+            stale_q[m] <= 1'b1;
+          end
+        end
+
+        case (st)
+          M_WAIT_WB: begin
+            if (!wb_hit[m]) begin
+              st = M_AR_BUCKET;
+            end
+          end
+          M_AR_BUCKET: begin
+            if (ar_load && ar_idx == MSHR_W'(m)) begin
+              st = M_R_BUCKET;
+              beat_q[m]  <= 1'b0;
+              stale_q[m] <= evict_stale[m];
+            end
+          end
+          M_R_BUCKET: begin
+            if (r_fire && r_idx == MSHR_W'(m)) begin
+              beat_q[m] <= 1'b1;
+              if (rlast) begin
+                st = (stale_q[m] || evict_stale[m]) ? M_WAIT_WB : M_RESOLVE;
+              end
+            end
+          end
+          M_RESOLVE: begin
+            if (res_start && res_idx == MSHR_W'(m)) begin
+              st = M_RESOLVING;
+            end
+          end
+          M_RESOLVING: begin
+            // A dirty eviction of this bucket since the read leaves a way in
+            // the copy older than DRAM, so the bucket is read again.
+            if (res2_valid && res2_idx == MSHR_W'(m) && (stale_q[m] || evict_stale[m])) begin
+              st = M_WAIT_WB;
+            end else if (res2_valid && res2_idx == MSHR_W'(m)) begin
+              cand_q[m] <= res_way;
+              install_q[m].mshr <= MSHR_W'(m);
+              install_q[m].bucket <= bucket_q[m];
+              install_q[m].dway <= res_way;
+              if (res_found) begin
+                st = M_AR_RECORD;
+                install_q[m].state     <= res_way_state;
+                install_q[m].last_seen <= res_way_last;
+                install_q[m].kind      <= FILL_FOUND;
+              end else if (res_alloc) begin
+                st = M_INSTALL;
+                install_q[m].state     <= res_pickup ? FS_ESTABLISHED : FS_SYN_ONLY;
+                install_q[m].last_seen <= now;
+                install_q[m].kind      <= res_pickup ? FILL_PICKUP : FILL_NEW;
+                fresh_q[m]             <= 1'b1;
+                fstatus_q[m]           <= res_pickup ? LK_PICKUP : LK_NEW;
+                freason_q[m]           <= RSN_NONE;
+              end else begin
+                st = M_WALK;
+                forced_q[m] <= 1'b1;
+                if (res_full) begin
+                  fstatus_q[m] <= cfg.fail_closed ? LK_REJECT : LK_UNTRACKED;
+                  freason_q[m] <= cfg.fail_closed ? RSN_TABLE_FULL : RSN_NONE;
+                end else begin
+                  fstatus_q[m] <= LK_REJECT;
+                  freason_q[m] <= RSN_MIDSTREAM;
+                end
+              end
+            end
+          end
+          M_AR_RECORD: begin
+            if (ar_load && ar_idx == MSHR_W'(m)) begin
+              st = M_R_RECORD;
+              beat_q[m] <= 1'b0;
+            end
+          end
+          M_R_RECORD: begin
+            if (r_fire && r_idx == MSHR_W'(m)) begin
+              beat_q[m] <= 1'b1;
+              if (rlast) begin
+                if (r_rest_match) begin
+                  st = M_INSTALL;
+                end else begin
+                  st = (stale_q[m] || evict_stale[m]) ? M_WAIT_WB : M_RESOLVE;
+                  tried_q[m][cand_q[m]] <= 1'b1;
+                end
+              end
+            end
+          end
+          M_INSTALL: begin
+            if (install_grant && inst_idx == MSHR_W'(m)) begin
+              st = M_INSTALLING;
+            end
+          end
+          M_INSTALLING: begin
+            if (install_done && install_mshr == MSHR_W'(m)) begin
+              if (install_ok) begin
+                st = M_WALK;
+                pinned_q[m] <= 1'b1;
+                cached_q[m][install_q[m].dway] <= 1'b1;
+              end else begin
+                st = M_WAIT_VICTIM;
+              end
+            end
+          end
+          M_WAIT_VICTIM: begin
+            if ((pin_evt && pin_evt_set == bucket_q[m][SET_W-1:0]) || wb_free_evt) begin
+              st = M_INSTALL;
+            end
+          end
+          M_WALK: begin
+            if (popped) begin
+              head_q[m]   <= park_next_q[head_q[m]];
+              forced_q[m] <= 1'b0;
+              fresh_q[m]  <= 1'b0;
+              pinned_q[m] <= 1'b0;
+              cnt = cnt - COUNT_W'(1);
+            end
+            fly = fly + 2'(popped) - 2'(returned);
+            if (returned && replay_repark) begin
+              if (ncnt == '0) begin
+                next_head_q[m] <= replay_slot;
+                head_syn_q[m]  <= replay_done_syn;
+                key_rest_q[m]  <= replay_done_key[KEY_W-1:TAG_KEY_W];
+              end
+              next_tail_q[m] <= replay_slot;
+              ncnt = ncnt + COUNT_W'(1);
+            end
+            // walk done: the reparked list is the next resolution
+            if (cnt == '0 && fly == '0) begin
+              tried_q[m] <= '0;
+              if (ncnt == '0) begin
+                st = M_IDLE;
+              end else begin
+                st = (stale_q[m] || evict_stale[m]) ? M_WAIT_WB : M_RESOLVE;
+                head_q[m] <= (returned && replay_repark && next_count_q[m] == '0)
+                             ? replay_slot : next_head_q[m];
+                tail_q[m] <= (returned && replay_repark) ? replay_slot : next_tail_q[m];
+                cnt  = ncnt;
+                ncnt = '0;
+              end
+            end
+          end
+          default: begin
+          end
+        endcase
+
+        state_q[m]      <= st;
+        count_q[m]      <= cnt;
+        next_count_q[m] <= ncnt;
+        inflight_q[m]   <= fly;
+      end
+    end
+  end
+
+endmodule

@@ -1,0 +1,704 @@
+// Set pipeline of the context cache: on-chip tags, LRU, pin and cell counts.
+module ndp_flow_tags
+  import ndp_pkg::*;
+  import ndp_flow_pkg::*;
+(
+    input logic              clk,
+    input logic              rst_n,
+    input logic [       4:0] bucket_log2,
+    input logic [TIME_W-1:0] now,
+
+    // NEW LOOKUPS
+    input  logic         new_valid,
+    output logic         new_ready,
+    input  desc_t        new_desc,
+    input  logic  [31:0] new_hash,
+
+    // ENTRY OPERATIONS
+    input  logic       tcp_valid,
+    input  tcp_wr_t    tcp_data,
+    input  logic       pin_valid,
+    output logic       pin_ready,
+    input  pin_rel_t   pin_data,
+    input  logic       reset_valid,
+    output logic       reset_ready,
+    input  reset_cmd_t reset_data,
+
+    // MSHR REQUESTS
+    input  logic      replay_valid,
+    input  replay_t   replay_req,
+    output logic      replay_grant,
+    input  desc_t     replay_desc,    // cycle after the grant
+    input  logic      install_valid,
+    input  install_t  install_req,
+    output logic      install_grant,
+    input  flow_key_t install_key,    // cycle after the grant
+
+    // MSHR TABLE
+    input logic [ MSHRS-1:0]               mshr_valid,
+    input logic [ MSHRS-1:0][BUCKET_W-1:0] mshr_bucket,
+    input logic [ MSHRS-1:0]               mshr_walk,
+    input logic                            mshr_free_valid,
+    input logic [MSHR_W-1:0]               mshr_free_idx,
+    input logic                            park_free_valid,
+    input logic                            ovf_busy,
+    input logic                            ovf_walk,
+    input logic [PARK_W-1:0]               park_free_slot,
+
+    // OUTCOMES TO THE MSHR FILE
+    output logic                     park_en,          // lookup parked on a list
+    output logic                     park_new,         // in a slot taken now
+    output logic                     park_ovf,         // on the overflow list
+    output logic                     alloc_en,         // and took a fresh MSHR
+    output logic      [  MSHR_W-1:0] park_mshr,
+    output logic      [  PARK_W-1:0] park_slot,
+    output desc_t                    park_desc,
+    output logic      [BUCKET_W-1:0] alloc_bucket,
+    output logic      [    WAYS-1:0] alloc_cached,
+    output logic                     replay_done,      // replay left the pipeline
+    output logic                     replay_repark,    // and parks again
+    output logic                     replay_free,      // and frees its slot
+    output logic                     replay_ovf,
+    output logic      [  MSHR_W-1:0] replay_mshr,
+    output logic      [  PARK_W-1:0] replay_slot,
+    output flow_key_t                replay_done_key,
+    output logic                     replay_done_syn,
+    output logic                     install_done,
+    output logic                     install_ok,
+    output logic      [  MSHR_W-1:0] install_mshr,
+    output logic                     evict_en,
+    output logic      [BUCKET_W-1:0] evict_bucket,
+    output logic      [         1:0] evict_dway,
+    output logic                     evict_dirty,
+    output logic                     pin_evt,
+    output logic      [   SET_W-1:0] pin_evt_set,
+
+    // WRITE-BACK BUFFER
+    input  logic                 wb_free_valid,
+    input  logic      [WB_W-1:0] wb_free_slot,
+    output logic                 wb_alloc_en,
+    output wb_alloc_t            wb_alloc,
+
+    // RECORD STORE COMMANDS
+    output logic       cmd_valid,
+    output cmd_t       cmd,
+    input  logic [2:0] cmd_space,
+
+    // DIRTY MARKS AND CLEAR
+    input  logic               st_dirty_en,
+    input  logic [ENTRY_W-1:0] st_dirty_entry,
+    input  logic               clear_inval,
+    output logic               idle,
+    output logic               hit_evt,
+    output logic               miss_evt
+);
+
+  // The TCP part of a write goes to the record store, not through here.
+  /* verilator lint_off UNUSEDSIGNAL */
+  tcp_wr_t unused_tcp;
+  /* verilator lint_on UNUSEDSIGNAL */
+  assign unused_tcp = tcp_data;
+
+  localparam int NEW_DEPTH = 4;
+  localparam int NEW_PTR_W = 3;
+
+  // fields of a TCP write that the set pipeline keeps
+  typedef struct packed {
+    flow_state_e              state;
+    logic                     state_en;
+    logic [FRAME_CELLS_W-1:0] cells_add;
+  } tcp_count_t;
+
+  typedef struct packed {
+    op_e                  op;
+    logic [NEW_PTR_W-1:0] ptr;
+    desc_t                desc;
+    logic [BUCKET_W-1:0]  bucket;
+    logic [SET_W-1:0]     set;
+    logic [1:0]           way;
+    replay_t              replay;
+    install_t             install;
+    tcp_count_t           tcp;
+    pin_rel_t             pin;
+    logic                 dir;
+  } op_t;
+
+  // NEW LOOKUP WINDOW
+  // Lookups leave the window only when they commit, so a lookup that cannot
+  // proceed is issued again in order together with every younger lookup.
+  desc_t                     window_desc         [ NEW_DEPTH];
+  logic      [         31:0] window_hash         [ NEW_DEPTH];
+  logic      [NEW_PTR_W-1:0] window_wr;
+  logic      [NEW_PTR_W-1:0] window_issue;
+  logic      [NEW_PTR_W-1:0] window_head;
+  logic                      window_push;
+  logic                      window_has_unissued;
+
+  // PIPELINE
+  op_t                       sel;
+  op_t                       stage1;
+  op_t                       stage2;
+  logic                      stage2_kill;
+  logic                      sel_producer;
+  logic      [          1:0] producers;
+  logic                      issue_new;
+  logic                      retry;
+  logic                      commit_new;
+  logic      [ BUCKET_W-1:0] bucket_mask;
+  logic      [ BUCKET_W-1:0] sel_bucket;
+
+  // ARRAYS
+  logic      [     WAYS-1:0] valid_q             [CACHE_SETS];
+  logic      [     WAYS-1:0] dirty_q             [CACHE_SETS];
+  logic                      tag_re;
+  logic                      meta_re;
+  set_tag_t                  tag_rdata;
+  set_meta_t                 meta_rdata;
+  logic                      tag_we;
+  set_tag_t                  tag_wdata;
+  logic                      meta_we;
+  set_meta_t                 meta_wdata;
+  logic                      tag_we_prev;
+  logic      [    SET_W-1:0] tag_waddr_prev;
+  set_tag_t                  tag_wdata_prev;
+  logic                      meta_we_prev;
+  logic      [    SET_W-1:0] meta_waddr_prev;
+  set_meta_t                 meta_wdata_prev;
+
+  // STAGE 1 AND 2 DATA
+  set_tag_t                  stage1_tag;
+  set_meta_t                 stage1_meta;
+  desc_t                     stage1_desc;
+  logic      [     WAYS-1:0] stage1_match;
+  logic      [    MSHRS-1:0] stage1_cam;
+  logic      [     WAYS-1:0] stage1_valid;
+  logic      [     WAYS-1:0] stage1_dirty;
+  set_tag_t                  stage2_tag;
+  set_meta_t                 stage2_meta;
+  logic      [     WAYS-1:0] stage2_match;
+  logic      [    MSHRS-1:0] stage2_cam;
+  flow_key_t                 stage2_install_key;
+
+  // STAGE 2 DECISIONS
+  logic      [     WAYS-1:0] set_valid;
+  logic      [     WAYS-1:0] set_dirty;
+  logic      [     WAYS-1:0] hit_vec;
+  logic                      hit;
+  logic      [          1:0] hit_way;
+  logic      [    MSHRS-1:0] cam_live;
+  logic                      has_mshr;
+  logic      [   MSHR_W-1:0] cam_idx;
+  logic                      walking;
+  logic      [     WAYS-1:0] unpinned;
+  logic      [     WAYS-1:0] free_ways;
+  logic      [     WAYS-1:0] syn_ways;
+  logic      [          1:0] lru_way;
+  logic      [          1:0] victim;
+  logic                      victim_found;
+  logic                      victim_valid;
+  logic                      victim_dirty;
+  logic                      install_take;
+  set_meta_t                 meta_next;
+  set_tag_t                  tag_next;
+  logic      [  ENTRY_W-1:0] stage2_entry;
+
+  // ISSUE
+  assign bucket_mask = ~({BUCKET_W{1'b1}} << bucket_log2);
+  assign new_ready = (window_wr - window_head) != NEW_PTR_W'(NEW_DEPTH);
+  assign window_push = new_valid && new_ready;
+  assign window_has_unissued = window_issue != window_wr;
+  assign producers = 2'(stage1.op inside {OP_REPLAY, OP_INSTALL, OP_RESET, OP_NEW})
+                   + 2'(stage2.op inside {OP_REPLAY, OP_INSTALL, OP_RESET, OP_NEW});
+  assign sel_producer = cmd_space > 3'(producers);
+
+  always_comb begin
+    sel           = '0;
+    sel.op        = OP_NONE;
+    pin_ready     = 1'b0;
+    replay_grant  = 1'b0;
+    install_grant = 1'b0;
+    reset_ready   = 1'b0;
+    issue_new     = 1'b0;
+    sel_bucket    = window_hash[window_issue[1:0]][BUCKET_W-1:0] & bucket_mask;
+    if (tcp_valid) begin
+      sel.op            = OP_TCP_WR;
+      sel.tcp.state     = tcp_data.state;
+      sel.tcp.state_en  = tcp_data.state_en;
+      sel.tcp.cells_add = tcp_data.cells_add;
+      sel.set           = tcp_data.entry[ENTRY_W-1:2];
+      sel.way           = tcp_data.entry[1:0];
+    end else if (pin_valid) begin
+      pin_ready = 1'b1;
+      sel.op    = OP_PIN_REL;
+      sel.pin   = pin_data;
+      sel.set   = pin_data.entry[ENTRY_W-1:2];
+      sel.way   = pin_data.entry[1:0];
+    end else if (replay_valid && sel_producer) begin
+      replay_grant = 1'b1;
+      sel.op       = OP_REPLAY;
+      sel.replay   = replay_req;
+      sel.bucket   = replay_req.bucket;
+      sel.set      = replay_req.bucket[SET_W-1:0];
+    end else if (install_valid && sel_producer) begin
+      install_grant = 1'b1;
+      sel.op        = OP_INSTALL;
+      sel.install   = install_req;
+      sel.bucket    = install_req.bucket;
+      sel.set       = install_req.bucket[SET_W-1:0];
+    end else if (reset_valid && sel_producer) begin
+      reset_ready = 1'b1;
+      sel.op      = OP_RESET;
+      sel.set     = reset_data.entry[ENTRY_W-1:2];
+      sel.way     = reset_data.entry[1:0];
+      sel.dir     = reset_data.dir;
+    end else if (window_has_unissued && !retry && sel_producer) begin
+      issue_new  = 1'b1;
+      sel.op     = OP_NEW;
+      sel.ptr    = window_issue;
+      sel.desc   = window_desc[window_issue[1:0]];
+      sel.bucket = sel_bucket;
+      sel.set    = sel_bucket[SET_W-1:0];
+    end
+  end
+
+  assign tag_re  = sel.op inside {OP_REPLAY, OP_INSTALL, OP_RESET, OP_NEW};
+  assign meta_re = sel.op != OP_NONE && sel.op != OP_RESET;
+
+  always_ff @(posedge clk) begin
+    if (window_push) begin
+      window_desc[window_wr[1:0]] <= new_desc;
+      window_hash[window_wr[1:0]] <= new_hash;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      window_wr    <= '0;
+      window_issue <= '0;
+      window_head  <= '0;
+    end else begin
+      if (window_push) begin
+        window_wr <= window_wr + NEW_PTR_W'(1);
+      end
+      if (retry) begin
+        window_issue <= stage2.ptr;
+      end else if (issue_new) begin
+        window_issue <= window_issue + NEW_PTR_W'(1);
+      end
+      if (commit_new) begin
+        window_head <= window_head + NEW_PTR_W'(1);
+      end
+    end
+  end
+
+  // PIPELINE REGISTERS
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      stage1.op   <= OP_NONE;
+      stage2.op   <= OP_NONE;
+      stage2_kill <= 1'b0;
+    end else begin
+      stage1.op   <= sel.op;
+      stage2.op   <= stage1.op;
+      stage2_kill <= retry && stage1.op == OP_NEW;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    stage1.ptr         <= sel.ptr;
+    stage1.desc        <= sel.desc;
+    stage1.bucket      <= sel.bucket;
+    stage1.set         <= sel.set;
+    stage1.way         <= sel.way;
+    stage1.replay      <= sel.replay;
+    stage1.install     <= sel.install;
+    stage1.tcp         <= sel.tcp;
+    stage1.pin         <= sel.pin;
+    stage1.dir         <= sel.dir;
+    stage2.ptr         <= stage1.ptr;
+    stage2.desc        <= stage1_desc;
+    stage2.bucket      <= stage1.bucket;
+    stage2.set         <= stage1.set;
+    stage2.way         <= stage1.way;
+    stage2.replay      <= stage1.replay;
+    stage2.install     <= stage1.install;
+    stage2.tcp         <= stage1.tcp;
+    stage2.pin         <= stage1.pin;
+    stage2.dir         <= stage1.dir;
+    stage2_tag         <= stage1_tag;
+    stage2_meta        <= stage1_meta;
+    stage2_match       <= stage1_match;
+    stage2_cam         <= stage1_cam;
+    stage2_install_key <= install_key;
+    set_valid          <= stage1_valid;
+    set_dirty          <= stage1_dirty;
+  end
+
+  // TAG AND META ARRAYS
+  ndp_ram_1r1w #(
+      .WIDTH($bits(set_tag_t)),
+      .DEPTH(CACHE_SETS)
+  ) u_tag_ram (
+      .clk  (clk),
+      .we   (tag_we),
+      .waddr(stage2.set),
+      .wdata(tag_wdata),
+      .re   (tag_re),
+      .raddr(sel.set),
+      .rdata(tag_rdata)
+  );
+
+  ndp_ram_1r1w #(
+      .WIDTH($bits(set_meta_t)),
+      .DEPTH(CACHE_SETS)
+  ) u_meta_ram (
+      .clk  (clk),
+      .we   (meta_we),
+      .waddr(stage2.set),
+      .wdata(meta_wdata),
+      .re   (meta_re),
+      .raddr(sel.set),
+      .rdata(meta_rdata)
+  );
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      tag_we_prev  <= 1'b0;
+      meta_we_prev <= 1'b0;
+    end else begin
+      tag_we_prev  <= tag_we;
+      meta_we_prev <= meta_we;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    tag_waddr_prev  <= stage2.set;
+    tag_wdata_prev  <= tag_wdata;
+    meta_waddr_prev <= stage2.set;
+    meta_wdata_prev <= meta_wdata;
+  end
+
+  // STAGE 1: BYPASS AND COMPARE
+  // The arrays return the word as it was two writes ago, so the write of this
+  // cycle and of the previous cycle are merged here.
+  always_comb begin
+    stage1_tag = tag_rdata;
+    if (tag_we_prev && tag_waddr_prev == stage1.set) begin
+      stage1_tag = tag_wdata_prev;
+    end
+    if (tag_we && stage2.set == stage1.set) begin
+      stage1_tag = tag_wdata;
+    end
+    stage1_meta = meta_rdata;
+    if (meta_we_prev && meta_waddr_prev == stage1.set) begin
+      stage1_meta = meta_wdata_prev;
+    end
+    if (meta_we && stage2.set == stage1.set) begin
+      stage1_meta = meta_wdata;
+    end
+  end
+
+  assign stage1_desc = (stage1.op == OP_REPLAY) ? replay_desc : stage1.desc;
+
+  // valid and dirty bits as they will be after this cycle's updates
+  always_comb begin
+    stage1_valid = valid_q[stage1.set];
+    stage1_dirty = dirty_q[stage1.set];
+    if (install_take && stage2.set == stage1.set) begin
+      stage1_valid[victim] = 1'b1;
+      stage1_dirty[victim] = stage2.install.kind != FILL_FOUND;
+    end
+    if (tcp_valid && (tcp_data.ctx_en || tcp_data.state_en) &&
+        tcp_data.entry[ENTRY_W-1:2] == stage1.set) begin
+      stage1_dirty[tcp_data.entry[1:0]] = 1'b1;
+    end
+    if (st_dirty_en && st_dirty_entry[ENTRY_W-1:2] == stage1.set) begin
+      stage1_dirty[st_dirty_entry[1:0]] = 1'b1;
+    end
+    if (clear_inval) begin
+      stage1_valid = '0;
+      stage1_dirty = '0;
+    end
+  end
+
+  always_comb begin
+    for (int w = 0; w < WAYS; w++) begin
+      stage1_match[w] = stage1_tag.way[w].key == stage1_desc.key;
+    end
+    for (int m = 0; m < MSHRS; m++) begin
+      stage1_cam[m] = mshr_valid[m] && mshr_bucket[m] == stage1.bucket;
+    end
+    if (alloc_en && alloc_bucket == stage1.bucket) begin
+      stage1_cam[park_mshr] = 1'b1;
+    end
+  end
+
+  // STAGE 2: DECIDE
+  assign hit_vec      = set_valid & stage2_match;
+  assign hit          = |hit_vec;
+  assign hit_way      = first_way(hit_vec);
+  assign cam_live     = stage2_cam & mshr_valid;
+  assign has_mshr     = |cam_live;
+  assign walking      = |(cam_live & mshr_walk);
+  assign stage2_entry = {stage2.set, stage2.way};
+
+  always_comb begin
+    cam_idx = '0;
+    for (int m = 0; m < MSHRS; m++) begin
+      if (cam_live[m]) begin
+        cam_idx = MSHR_W'(m);
+      end
+    end
+  end
+
+  // VICTIM
+  always_comb begin
+    for (int w = 0; w < WAYS; w++) begin
+      // Counts of invalid ways are left over from reset or a clear.
+      unpinned[w]  = !set_valid[w] || stage2_meta.way[w].pin == '0;
+      free_ways[w] = unpinned[w] && !set_valid[w];
+      syn_ways[w]  = unpinned[w] && set_valid[w] && stage2_meta.way[w].state == FS_SYN_ONLY;
+    end
+    lru_way = plru_victim(stage2_meta.plru);
+    if (|free_ways) begin
+      victim = first_way(free_ways);
+    end else if (|syn_ways) begin
+      victim = first_way(syn_ways);
+    end else if (unpinned[lru_way]) begin
+      victim = lru_way;
+    end else begin
+      victim = first_way(unpinned);
+    end
+    victim_found = |unpinned;
+    victim_valid = set_valid[victim];
+    victim_dirty = set_dirty[victim];
+    install_take = stage2.op == OP_INSTALL && victim_found &&
+                   !(victim_valid && victim_dirty && !wb_free_valid);
+  end
+
+  // NEW LOOKUP OUTCOME
+  // A miss that finds no MSHR while none is free, or while older misses wait
+  // on the overflow list, parks there so later hits keep flowing. New
+  // lookups are held back while the overflow list replays, because a replay
+  // may take an MSHR that a younger miss of the same bucket would join.
+  always_comb begin
+    retry         = 1'b0;
+    commit_new    = 1'b0;
+    park_en       = 1'b0;
+    park_new      = 1'b0;
+    park_ovf      = 1'b0;
+    alloc_en      = 1'b0;
+    park_mshr     = cam_idx;
+    park_slot     = park_free_slot;
+    replay_repark = 1'b0;
+    replay_free   = 1'b0;
+    if (stage2.op == OP_NEW && !stage2_kill) begin
+      if (ovf_walk || (has_mshr && walking)) begin
+        retry = 1'b1;
+      end else if (hit) begin
+        commit_new = 1'b1;
+      end else if (!park_free_valid) begin
+        retry = 1'b1;
+      end else begin
+        commit_new = 1'b1;
+        park_en    = 1'b1;
+        park_new   = 1'b1;
+        if (!has_mshr && (ovf_busy || !mshr_free_valid)) begin
+          park_ovf = 1'b1;
+        end else if (!has_mshr) begin
+          alloc_en  = 1'b1;
+          park_mshr = mshr_free_idx;
+        end
+      end
+    end
+    if (stage2.op == OP_REPLAY) begin
+      park_slot = stage2.replay.slot;
+      if (stage2.replay.forced || hit) begin
+        replay_free = 1'b1;
+      end else if (!stage2.replay.overflow) begin
+        replay_repark = 1'b1;
+      end else if (has_mshr) begin
+        park_en = 1'b1;
+      end else if (mshr_free_valid) begin
+        park_en   = 1'b1;
+        alloc_en  = 1'b1;
+        park_mshr = mshr_free_idx;
+      end else begin
+        replay_repark = 1'b1;
+      end
+    end
+  end
+
+  assign park_desc    = stage2.desc;
+  assign alloc_bucket = stage2.bucket;
+
+  always_comb begin
+    for (int w = 0; w < WAYS; w++) begin
+      alloc_cached[w] = 1'b0;
+    end
+    for (int w = 0; w < WAYS; w++) begin
+      if (set_valid[w] && stage2_tag.way[w].bucket == stage2.bucket) begin
+        alloc_cached[stage2_tag.way[w].dway] = 1'b1;
+      end
+    end
+  end
+
+  // REPLAY AND INSTALL OUTCOME
+  assign replay_done = stage2.op == OP_REPLAY;
+  assign replay_ovf = stage2.replay.overflow;
+  assign replay_mshr = stage2.replay.mshr;
+  assign replay_slot = stage2.replay.slot;
+  assign replay_done_key = stage2.desc.key;
+  assign replay_done_syn = stage2.desc.flags[TCP_SYN] && !stage2.desc.flags[TCP_ACK];
+  assign install_done = stage2.op == OP_INSTALL;
+  assign install_ok = install_take;
+  assign install_mshr = stage2.install.mshr;
+  assign evict_en = install_take && victim_valid;
+  assign evict_bucket = stage2_tag.way[victim].bucket;
+  assign evict_dway = stage2_tag.way[victim].dway;
+  assign evict_dirty = victim_dirty;
+  assign pin_evt = stage2.op == OP_PIN_REL;
+  assign pin_evt_set = stage2.set;
+
+  assign wb_alloc_en = evict_en && victim_dirty;
+  assign wb_alloc.bucket = stage2_tag.way[victim].bucket;
+  assign wb_alloc.dway = stage2_tag.way[victim].dway;
+  assign wb_alloc.tag = make_tag(
+      stage2_tag.way[victim].key[TAG_KEY_W-1:0],
+      stage2_meta.way[victim].state,
+      stage2_meta.way[victim].last_seen
+  );
+  assign wb_alloc.key_rest = stage2_tag.way[victim].key[KEY_W-1:TAG_KEY_W];
+
+  // ARRAY UPDATES
+  always_comb begin
+    meta_next = stage2_meta;
+    tag_next  = stage2_tag;
+    meta_we   = 1'b0;
+    tag_we    = 1'b0;
+    case (stage2.op)
+      OP_TCP_WR: begin
+        meta_we = 1'b1;
+        meta_next.way[stage2.way].cells = stage2_meta.way[stage2.way].cells
+                                          + CELL_CNT_W'(stage2.tcp.cells_add);
+        if (stage2.tcp.state_en) begin
+          meta_next.way[stage2.way].state = stage2.tcp.state;
+        end
+      end
+      OP_PIN_REL: begin
+        meta_we = 1'b1;
+        meta_next.way[stage2.way].pin = stage2_meta.way[stage2.way].pin - PIN_W'(1);
+        meta_next.way[stage2.way].cells = stage2_meta.way[stage2.way].cells
+                                          - CELL_CNT_W'(stage2.pin.cells_sub);
+      end
+      OP_NEW, OP_REPLAY: begin
+        if (hit && !stage2_kill && !retry && !(stage2.op == OP_REPLAY && stage2.replay.forced))
+        begin
+          meta_we = 1'b1;
+          if (!(stage2.op == OP_REPLAY && stage2.replay.pinned)) begin
+            meta_next.way[hit_way].pin = stage2_meta.way[hit_way].pin + PIN_W'(1);
+          end
+          meta_next.way[hit_way].last_seen = now;
+          meta_next.plru                   = plru_touch(stage2_meta.plru, hit_way);
+        end
+      end
+      OP_INSTALL: begin
+        if (install_take) begin
+          meta_we                         = 1'b1;
+          tag_we                          = 1'b1;
+          meta_next.way[victim].state     = stage2.install.state;
+          meta_next.way[victim].last_seen = stage2.install.last_seen;
+          // The head of the waiting packets is the installed flow, so its pin
+          // is taken here to keep the entry from being chosen again before it
+          // replays.
+          meta_next.way[victim].pin       = PIN_W'(1);
+          meta_next.way[victim].cells     = '0;
+          meta_next.plru                  = plru_touch(stage2_meta.plru, victim);
+          tag_next.way[victim].key        = stage2_install_key;
+          tag_next.way[victim].bucket     = stage2.install.bucket;
+          tag_next.way[victim].dway       = stage2.install.dway;
+        end
+      end
+      default: begin
+      end
+    endcase
+    meta_wdata = meta_next;
+    tag_wdata  = tag_next;
+  end
+
+  // VALID AND DIRTY BITS
+  always_ff @(posedge clk) begin
+    if (!rst_n || clear_inval) begin
+      for (int s = 0; s < CACHE_SETS; s++) begin
+        valid_q[s] <= '0;
+        dirty_q[s] <= '0;
+      end
+    end else begin
+      if (tcp_valid && (tcp_data.ctx_en || tcp_data.state_en)) begin
+        dirty_q[tcp_data.entry[ENTRY_W-1:2]][tcp_data.entry[1:0]] <= 1'b1;
+      end
+      if (st_dirty_en) begin
+        dirty_q[st_dirty_entry[ENTRY_W-1:2]][st_dirty_entry[1:0]] <= 1'b1;
+      end
+      if (install_take) begin
+        valid_q[stage2.set][victim] <= 1'b1;
+        dirty_q[stage2.set][victim] <= stage2.install.kind != FILL_FOUND;
+      end
+    end
+  end
+
+  // COMMANDS TO THE RECORD STORE
+  always_comb begin
+    cmd_valid = 1'b0;
+    cmd       = '0;
+    cmd.mshr  = stage2.install.mshr;
+    cmd.kind  = stage2.install.kind;
+    case (stage2.op)
+      OP_NEW, OP_REPLAY: begin
+        cmd.desc    = stage2.desc;
+        cmd.entry   = {stage2.set, hit_way};
+        cmd.flow_id = {stage2_tag.way[hit_way].bucket, stage2_tag.way[hit_way].dway};
+        if (stage2.op == OP_REPLAY && stage2.replay.forced) begin
+          cmd_valid   = 1'b1;
+          cmd.status  = stage2.replay.status;
+          cmd.reason  = stage2.replay.reason;
+          cmd.entry   = '0;
+          cmd.flow_id = {stage2.bucket, 2'd0};
+        end else if (hit && !stage2_kill && !retry && !(stage2.op == OP_NEW && has_mshr && walking))
+        begin
+          cmd_valid = 1'b1;
+          cmd.status   = (stage2.op == OP_REPLAY && stage2.replay.fresh) ?
+                         stage2.replay.status : LK_HIT;
+          cmd.read_ctx = 1'b1;
+          cmd.cells = stage2_meta.way[hit_way].cells;
+          cmd.sole_pin = stage2_meta.way[hit_way].pin ==
+                         ((stage2.op == OP_REPLAY && stage2.replay.pinned) ? PIN_W'(1) : '0);
+        end
+      end
+      OP_INSTALL: begin
+        cmd_valid   = install_take;
+        cmd.fill    = 1'b1;
+        cmd.state   = stage2.install.state;
+        cmd.entry   = {stage2.set, victim};
+        cmd.wb_en   = victim_valid && victim_dirty;
+        cmd.wb_slot = wb_free_slot;
+      end
+      OP_RESET: begin
+        cmd_valid    = 1'b1;
+        cmd.status   = LK_RESET_CMD;
+        cmd.entry    = stage2_entry;
+        cmd.flow_id  = {stage2_tag.way[stage2.way].bucket, stage2_tag.way[stage2.way].dway};
+        cmd.desc.dir = stage2.dir;
+        cmd.read_ctx = 1'b1;
+      end
+      default: begin
+      end
+    endcase
+  end
+
+  // STATUS
+  assign idle     = stage1.op == OP_NONE && stage2.op == OP_NONE && window_wr == window_head;
+  assign hit_evt  = stage2.op == OP_NEW && commit_new && hit;
+  assign miss_evt = stage2.op == OP_NEW && park_en;
+
+endmodule

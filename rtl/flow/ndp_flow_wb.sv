@@ -1,0 +1,336 @@
+// Write-back buffer, table clear and the DRAM write side.
+module ndp_flow_wb
+  import ndp_pkg::*;
+  import ndp_flow_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+    input cfg_t cfg,
+
+    // SLOT ALLOCATION
+    input  logic                                   alloc_en,
+    input  wb_alloc_t                              alloc,
+    output logic                                   free_valid,
+    output logic      [    WB_W-1:0]               free_slot,
+    output logic                                   free_evt,
+    output logic      [WB_SLOTS-1:0]               busy,
+    output logic      [WB_SLOTS-1:0][BUCKET_W-1:0] busy_bucket,
+
+    // BUCKET READS IN FLIGHT
+    input logic [MSHRS-1:0]               mshr_reading,
+    input logic [MSHRS-1:0][BUCKET_W-1:0] mshr_bucket,
+
+    // VICTIM RECORDS
+    input logic                 rec_valid,
+    input logic      [WB_W-1:0] rec_slot,
+    input tcp_ctx_t             rec_tcp,
+    input scan_ctx_t            rec_scan,
+
+    // TABLE CLEAR
+    input  logic clear_start,
+    input  logic unit_idle,
+    output logic clear_busy,
+    output logic clear_inval,
+
+    // DRAM WRITES
+    output logic                  awvalid,
+    input  logic                  awready,
+    output logic [  AXI_ID_W-1:0] awid,
+    output logic [AXI_ADDR_W-1:0] awaddr,
+    output logic [           7:0] awlen,
+    output logic [           2:0] awsize,
+    output logic [           1:0] awburst,
+    output logic                  wvalid,
+    input  logic                  wready,
+    output logic [    DATA_W-1:0] wdata,
+    output logic [    KEEP_W-1:0] wstrb,
+    output logic                  wlast,
+    input  logic                  bvalid,
+    input  logic [  AXI_ID_W-1:0] bid,
+    output logic                  bready
+);
+
+  // Only the table bases and the bucket count are used here.
+  /* verilator lint_off UNUSEDSIGNAL */
+  cfg_t unused_cfg;
+  /* verilator lint_on UNUSEDSIGNAL */
+  assign unused_cfg = cfg;
+
+  localparam int CLEAR_OUTSTANDING = 16;
+  localparam int CLEAR_CNT_W = BUCKET_W + 1;
+
+  typedef enum logic [1:0] {
+    W_FREE,
+    W_WAIT_RECORD,
+    W_SEND,
+    W_WAIT_B
+  } slot_state_e;
+
+  typedef enum logic [3:0] {
+    E_IDLE,
+    E_AW_RECORD,
+    E_W_RECORD0,
+    E_W_RECORD1,
+    E_AW_TAG,
+    E_W_TAG,
+    E_AW_CLEAR,
+    E_W_CLEAR0,
+    E_W_CLEAR1
+  } engine_state_e;
+
+  slot_state_e                     slot_state_q   [WB_SLOTS];
+  logic          [            1:0] slot_bcount_q  [WB_SLOTS];
+  logic          [   BUCKET_W-1:0] slot_bucket_q  [WB_SLOTS];
+  logic          [            1:0] slot_dway_q    [WB_SLOTS];
+  bucket_tag_t                     slot_tag_q     [WB_SLOTS];
+  logic          [ REST_KEY_W-1:0] slot_rest_q    [WB_SLOTS];
+
+  engine_state_e                   engine_q;
+  logic          [       WB_W-1:0] engine_slot_q;
+  logic          [   WB_SLOTS-1:0] send_req;
+  logic          [   WB_SLOTS-1:0] read_open;
+  logic                            send_any;
+  logic          [       WB_W-1:0] send_slot;
+  logic                            start_send;
+  record_t                         rec_wdata;
+  logic          [   RECORD_W-1:0] rec_rdata;
+
+  logic                            clear_active_q;
+  logic          [CLEAR_CNT_W-1:0] clear_index_q;
+  logic          [CLEAR_CNT_W-1:0] clear_total;
+  logic          [            4:0] clear_out_q;
+  logic                            clear_b;
+  logic                            start_clear;
+  logic                            slot_b;
+  logic          [       WB_W-1:0] b_slot;
+  logic                            aw_fire;
+  logic                            w_fire;
+
+  // A tag write waits for any read of its bucket still in flight.
+  always_comb begin
+    for (int s = 0; s < WB_SLOTS; s++) begin
+      read_open[s] = 1'b0;
+      for (int m = 0; m < MSHRS; m++) begin
+        if (mshr_reading[m] && mshr_bucket[m] == slot_bucket_q[s]) begin
+          read_open[s] = 1'b1;
+        end
+      end
+    end
+  end
+
+  // SLOT VIEW
+  always_comb begin
+    free_valid = 1'b0;
+    free_slot  = '0;
+    send_any   = 1'b0;
+    send_slot  = '0;
+    for (int s = WB_SLOTS - 1; s >= 0; s--) begin
+      busy[s]        = slot_state_q[s] != W_FREE;
+      busy_bucket[s] = slot_bucket_q[s];
+      send_req[s]    = slot_state_q[s] == W_SEND && !read_open[s];
+      if (slot_state_q[s] == W_FREE) begin
+        free_valid = 1'b1;
+        free_slot  = WB_W'(s);
+      end
+      if (send_req[s]) begin
+        send_any  = 1'b1;
+        send_slot = WB_W'(s);
+      end
+    end
+  end
+
+  // RECORD DATA
+  always_comb begin
+    rec_wdata          = '0;
+    rec_wdata.tcp      = rec_tcp;
+    rec_wdata.scan     = rec_scan;
+    rec_wdata.key_rest = slot_rest_q[rec_slot];
+  end
+
+  ndp_ram_1r1w #(
+      .WIDTH(RECORD_W),
+      .DEPTH(WB_SLOTS)
+  ) u_record_ram (
+      .clk  (clk),
+      .we   (rec_valid),
+      .waddr(rec_slot),
+      .wdata(rec_wdata),
+      .re   (start_send),
+      .raddr(send_slot),
+      .rdata(rec_rdata)
+  );
+
+  // RESPONSES
+  always_ff @(posedge clk) begin
+    bready <= rst_n;
+  end
+
+  assign clear_b = bvalid && bready && bid == CLEAR_ID;
+  assign slot_b  = bvalid && bready && bid != CLEAR_ID;
+  assign b_slot  = bid[WB_W-1:0];
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      free_evt <= 1'b0;
+    end else begin
+      free_evt <= slot_b && slot_bcount_q[b_slot] == 2'd1;
+    end
+  end
+
+  // SLOTS
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      for (int s = 0; s < WB_SLOTS; s++) begin
+        slot_state_q[s]  <= W_FREE;
+        slot_bcount_q[s] <= '0;
+      end
+    end else begin
+      if (alloc_en) begin
+        slot_state_q[free_slot]  <= W_WAIT_RECORD;
+        slot_bcount_q[free_slot]  <= '0;
+        slot_bucket_q[free_slot] <= alloc.bucket;
+        slot_dway_q[free_slot]   <= alloc.dway;
+        slot_tag_q[free_slot]    <= alloc.tag;
+        slot_rest_q[free_slot]   <= alloc.key_rest;
+      end
+      if (rec_valid) begin
+        slot_state_q[rec_slot] <= W_SEND;
+      end
+      if (start_send) begin
+        slot_state_q[send_slot] <= W_WAIT_B;
+      end
+      if (slot_b) begin
+        if (slot_bcount_q[b_slot] == 2'd1) begin
+          slot_state_q[b_slot] <= W_FREE;
+        end
+        slot_bcount_q[b_slot] <= slot_bcount_q[b_slot] + 2'd1;
+      end
+    end
+  end
+
+  // WRITE ENGINE
+  assign clear_total = CLEAR_CNT_W'(1) << cfg.bucket_log2;
+  assign start_send = engine_q == E_IDLE && send_any;
+  assign start_clear = engine_q == E_IDLE && !send_any && clear_active_q && unit_idle &&
+                       clear_index_q != clear_total &&
+                       clear_out_q != 5'(CLEAR_OUTSTANDING);
+  assign aw_fire = awvalid && awready;
+  assign w_fire = wvalid && wready;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      engine_q <= E_IDLE;
+    end else begin
+      case (engine_q)
+        E_IDLE: begin
+          if (start_send) begin
+            engine_q <= E_AW_RECORD;
+          end else if (start_clear) begin
+            engine_q <= E_AW_CLEAR;
+          end
+        end
+        E_AW_RECORD: if (aw_fire) engine_q <= E_W_RECORD0;
+        E_W_RECORD0: if (w_fire) engine_q <= E_W_RECORD1;
+        E_W_RECORD1: if (w_fire) engine_q <= E_AW_TAG;
+        E_AW_TAG:    if (aw_fire) engine_q <= E_W_TAG;
+        E_W_TAG:     if (w_fire) engine_q <= E_IDLE;
+        E_AW_CLEAR:  if (aw_fire) engine_q <= E_W_CLEAR0;
+        E_W_CLEAR0:  if (w_fire) engine_q <= E_W_CLEAR1;
+        E_W_CLEAR1:  if (w_fire) engine_q <= E_IDLE;
+        default:     engine_q <= E_IDLE;
+      endcase
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (start_send) begin
+      engine_slot_q <= send_slot;
+    end
+  end
+
+  // CHANNEL OUTPUTS
+  always_comb begin
+    awvalid = 1'b0;
+    awid = {1'b0, (AXI_ID_W - 1)'(engine_slot_q)};
+    awaddr  = cfg.record_base +
+              (AXI_ADDR_W'({slot_bucket_q[engine_slot_q], slot_dway_q[engine_slot_q]}) << 7);
+    awlen = 8'd1;
+    wvalid = 1'b0;
+    wdata = rec_rdata[DATA_W-1:0];
+    wstrb = '1;
+    wlast = 1'b0;
+    case (engine_q)
+      E_AW_RECORD: begin
+        awvalid = 1'b1;
+      end
+      E_W_RECORD0: begin
+        wvalid = 1'b1;
+      end
+      E_W_RECORD1: begin
+        wvalid = 1'b1;
+        wdata  = rec_rdata[RECORD_W-1:DATA_W];
+        wlast  = 1'b1;
+      end
+      E_AW_TAG: begin
+        awvalid = 1'b1;
+        awlen = 8'd0;
+        awaddr  = cfg.bucket_base + (AXI_ADDR_W'(slot_bucket_q[engine_slot_q]) << 7) +
+                  (AXI_ADDR_W'(slot_dway_q[engine_slot_q][1]) << 6);
+      end
+      E_W_TAG: begin
+        wvalid = 1'b1;
+        wlast  = 1'b1;
+        if (slot_dway_q[engine_slot_q][0]) begin
+          wdata = {slot_tag_q[engine_slot_q], {TAG_W{1'b0}}};
+          wstrb = {{(KEEP_W / 2) {1'b1}}, {(KEEP_W / 2) {1'b0}}};
+        end else begin
+          wdata = {{TAG_W{1'b0}}, slot_tag_q[engine_slot_q]};
+          wstrb = {{(KEEP_W / 2) {1'b0}}, {(KEEP_W / 2) {1'b1}}};
+        end
+      end
+      E_AW_CLEAR: begin
+        awvalid = 1'b1;
+        awid    = CLEAR_ID;
+        awaddr  = cfg.bucket_base + (AXI_ADDR_W'(clear_index_q) << 7);
+      end
+      E_W_CLEAR0: begin
+        wvalid = 1'b1;
+        wdata  = '0;
+      end
+      E_W_CLEAR1: begin
+        wvalid = 1'b1;
+        wdata  = '0;
+        wlast  = 1'b1;
+      end
+      default: begin
+      end
+    endcase
+  end
+
+  assign awsize = 3'd6;
+  assign awburst = 2'b01;
+
+  // TABLE CLEAR
+  assign clear_inval = clear_start && !clear_active_q;
+  assign clear_busy = clear_active_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      clear_active_q <= 1'b0;
+      clear_index_q  <= '0;
+      clear_out_q    <= '0;
+    end else begin
+      if (clear_inval) begin
+        clear_active_q <= 1'b1;
+        clear_index_q  <= '0;
+      end else if (clear_active_q && clear_index_q == clear_total && clear_out_q == '0) begin
+        clear_active_q <= 1'b0;
+      end
+      if (engine_q == E_AW_CLEAR && aw_fire) begin
+        clear_index_q <= clear_index_q + CLEAR_CNT_W'(1);
+      end
+      clear_out_q <= clear_out_q + 5'(engine_q == E_AW_CLEAR && aw_fire) - 5'(clear_b);
+    end
+  end
+
+endmodule
