@@ -485,15 +485,20 @@ cell count (cells of accepted packets not yet released).
 * A miss takes the bucket's MSHR (one per bucket). Later packets of uncached
   flows of that bucket park behind it in arrival order. When the parked
   descriptor store is full the lookup stalls.
-* The MSHR reads the bucket, overlays the cached ways and the ways in the
-  write-back buffer (the on-chip copy is authoritative), reads the record of
-  a tag match and installs the flow in an unpinned way of the set (invalid
-  first, then SYN-only, then least recently used), writing back a dirty
-  victim. The waiting packets of that flow then replay in arrival order ahead
-  of any newer packet of the flow.
+* The MSHR reads the bucket once every write in flight to that bucket has
+  its response, overlays the cached ways (the on-chip copy is
+  authoritative), reads the record of a tag match and installs the flow in
+  an unpinned way of the set (invalid first, then SYN-only, then least
+  recently used), writing back a dirty victim. The waiting packets of that
+  flow then replay in arrival order ahead of any newer packet of the flow.
+  A miss to a flow whose record is being written back therefore waits for
+  that write and reads the record from DRAM.
 * A SYN (SYN set, ACK clear) of an unknown flow takes a free way of its
-  bucket, else the oldest SYN-only way, whose flow is lost. At most two ways
-  of a bucket are SYN-only: with two already, the SYN takes the older. A
+  bucket, else the oldest SYN-only way held in DRAM alone (not cached and
+  not being written back), whose flow is lost. At most two such ways of a
+  bucket are SYN-only: with two already, the SYN takes the older. A cached
+  SYN-only flow is never taken over; it is the cache's first victim
+  instead. A
   bucket with no free and no SYN-only way is full: with ``POLICY.fail_closed``
   = 0 the packet is untracked (scanned from the start state as a flagged
   restart on one of eight pseudo-directions chosen by the bucket's low bits,
@@ -864,7 +869,9 @@ Ordering and collisions
 * A miss to a flow whose record is being written back takes the record from
   the write-back buffer; a bucket read waits for any write to the same bucket
   in flight.
-* A cache entry is filled or written back only while no packet pins it. Two
+* A cache entry is filled or written back only while no packet pins it. A
+  reset-flow command holds a pin from its lookup until ndp_tcp's write for
+  it lands, so that write cannot reach a refilled entry. Two
   operations on one entry in one cycle (a TCP write, a scan-part store, a
   pin release) touch different fields and all take effect.
 * At most one engine holds a flow direction. The engine stores the scan part,
@@ -890,22 +897,25 @@ per packet to each per-entry array are:
    * - array
      - accesses per packet
      - kind
-   * - on-chip tags
-     - 1 read (lookup), 1 write (last seen, LRU)
+   * - on-chip keys
+     - 1 read (lookup), written only at an install
      - one-read-one-write
-   * - pin counts
-     - 1 increment (lookup), 1 decrement (verdict)
-     - flops
-   * - cell counts
-     - 1 add (TCP accept), 1 subtract (verdict)
-     - flops
+   * - set state (valid, state, LRU, last seen, pin and cell counts)
+     - 3 read-modify-writes (lookup with pin increment, TCP write with cell
+       add, verdict with pin decrement and cell subtract), one a cycle,
+       about 56% of the set pipeline at one packet per 5.4 cycles
+     - one-read-one-write with forwarding
    * - record store
      - 1 TCP read (lookup), 1 TCP write, 1 scan load, 1 scan store (the last
        two once per service period of a direction)
      - single-port banks per field group
-   * - queue head, tail, count
-     - 1 enqueue, 1 dequeue, in separate arrays
-     - flops or one-read-one-write
+   * - queue head and tail
+     - 1 enqueue, 1 dequeue, head and tail in separate arrays
+     - one-read-one-write each
+   * - queue count and service flags
+     - 1 enqueue, 1 dequeue, one operation a cycle through a bypassed
+       pipeline
+     - one-read-one-write, eight directions a word
 
 Limits
 ------

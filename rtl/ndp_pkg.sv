@@ -255,6 +255,7 @@ package ndp_pkg;
     flow_state_e              state;
     logic                     state_en;
     logic [FRAME_CELLS_W-1:0] cells_add;
+    logic                     unpin;      // release the reset command's pin
   } tcp_wr_t;
 
   // SCAN JOB (ndp_tcp to ndp_disp, kept in the packet table)

@@ -107,6 +107,7 @@ module ndp_flow_tags
     flow_state_e              state;
     logic                     state_en;
     logic [FRAME_CELLS_W-1:0] cells_add;
+    logic                     unpin;
   } tcp_count_t;
 
   typedef struct packed {
@@ -225,6 +226,7 @@ module ndp_flow_tags
       sel.tcp.state     = tcp_data.state;
       sel.tcp.state_en  = tcp_data.state_en;
       sel.tcp.cells_add = tcp_data.cells_add;
+      sel.tcp.unpin     = tcp_data.unpin;
       sel.set           = tcp_data.entry[ENTRY_W-1:2];
       sel.way           = tcp_data.entry[1:0];
     end else if (pin_valid) begin
@@ -262,7 +264,7 @@ module ndp_flow_tags
   end
 
   assign tag_re  = sel.op inside {OP_REPLAY, OP_INSTALL, OP_RESET, OP_NEW};
-  assign meta_re = sel.op != OP_NONE && sel.op != OP_RESET;
+  assign meta_re = sel.op != OP_NONE;
 
   always_ff @(posedge clk) begin
     if (window_push) begin
@@ -557,7 +559,7 @@ module ndp_flow_tags
   assign evict_bucket = stage2_tag.way[victim].bucket;
   assign evict_dway = stage2_tag.way[victim].dway;
   assign evict_dirty = victim_dirty;
-  assign pin_evt = stage2.op == OP_PIN_REL;
+  assign pin_evt = (stage2.op == OP_PIN_REL) || (stage2.op == OP_TCP_WR && stage2.tcp.unpin);
   assign pin_evt_set = stage2.set;
 
   assign wb_alloc_en = evict_en && victim_dirty;
@@ -584,6 +586,15 @@ module ndp_flow_tags
         if (stage2.tcp.state_en) begin
           meta_next.way[stage2.way].state = stage2.tcp.state;
         end
+        if (stage2.tcp.unpin) begin
+          meta_next.way[stage2.way].pin = stage2_meta.way[stage2.way].pin - PIN_W'(1);
+        end
+      end
+      // A reset command pins its entry until ndp_tcp's write for it lands, so
+      // the entry cannot be refilled in between.
+      OP_RESET: begin
+        meta_we = 1'b1;
+        meta_next.way[stage2.way].pin = stage2_meta.way[stage2.way].pin + PIN_W'(1);
       end
       OP_PIN_REL: begin
         meta_we = 1'b1;

@@ -274,6 +274,7 @@ module ndp_tcp_rules
       wr.ctx      = ctx;
       wr.state    = FS_CLOSED;
       wr.state_en = 1'b1;
+      wr.unpin    = 1'b1;
     end else begin
       wr.ctx_en    = ctx_changed;
       wr.state     = state_next;
