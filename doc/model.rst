@@ -94,18 +94,22 @@ Results
      - 517,667
      - pass
    * - pipeline_resets
-     - reset commands, no holds
-     - see below
-     - see below
+     - reset commands, no holds, no liveness
+     - 2,826,627
+     - pass
 
 Two DRAM ways with the sweep on, and the pipeline with holds and resets
-together, ran past five minutes and are left out.
+together, ran past five minutes and are left out. The liveness proof of the
+resets run also takes far longer than its state search, so that run checks
+safety only.
 
 Findings
 --------
 
 Each fix below is a constant in the model. Setting it to the other value
-reproduces the counterexample, which is also a test in ``dv/unit/flow``.
+reproduces the counterexample. Q1 and Q2 also need a park store of two,
+because with the park credit of Q7 and one slot a second packet never
+enters the lookup while one is parked.
 
 .. list-table::
    :header-rows: 1
