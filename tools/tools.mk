@@ -8,3 +8,13 @@ ELAB_FLAGS ?= lint --rules chip --no-latches --clock clk --reset rst_n
 
 # elab_run(top, file list, log)
 elab_run = $(ELAB_TOOL) $(ELAB_FLAGS) --top $(1) -f $(2) > $(3) 2>&1
+
+# SYNTHESIS
+# The large build with its RAM macros, flat, at the clock of the SDC. The log
+# holds the results, the memories, the area and the worst endpoints; the
+# summary lists the worst path of each unit.
+SYNTH_TOOL ?= gatesyn
+
+# synth_run(top, sdc, output folder, file lists)
+synth_run = $(SYNTH_TOOL) tools/synth.tcl build $(1) $(3) $(2) $(4) > $(3)/synth.log 2>&1 && \
+  $(PYTHON) tools/synth_units.py $(3)/synth.log > $(3)/units.txt
