@@ -8,7 +8,7 @@ SLANG     ?= slang
 
 include tools/tools.mk
 
-.PHONY: all ci lint test elab model mutants clean
+.PHONY: all ci lint test elab synth model mutants clean
 
 all: ci
 
@@ -36,6 +36,13 @@ elab-%:
 	else \
 	  cat $(BUILD_DIR)/elab-$*/elab.log; echo "elab $*: FAILED"; exit 1; \
 	fi
+
+# SYNTHESIS (outside CI)
+# Large build with RAM macros at 400 MHz; reports under build/synth/.
+synth:
+	@mkdir -p $(BUILD_DIR)/synth
+	$(call synth_run,ndp_top,syn/ndp_top.sdc,$(BUILD_DIR)/synth,rtl/large.f syn/macros.f)
+	@cat $(BUILD_DIR)/synth/units.txt
 
 # PROTOCOL MODELS (outside CI)
 model:

@@ -74,19 +74,48 @@ module ndp_axi_arb
   );
 
   // READ DATA
-  // The top ID bit names the client, so each client's reads return in order.
-  assign flow.rvalid   = dram.rvalid && !dram.rid[ID_CLIENT];
-  assign loader.rvalid = dram.rvalid && dram.rid[ID_CLIENT];
-  assign dram.rready   = rst_n && (dram.rid[ID_CLIENT] ? loader.rready : flow.rready);
+  // A register slice takes the R channel off the port before the clients'
+  // ID matching. The top ID bit names the client, so each client's reads
+  // return in order.
+  localparam int R_W = AXI_ID_W + DATA_W + 2 + 1;
 
-  assign flow.rid      = dram.rid;
-  assign flow.rdata    = dram.rdata;
-  assign flow.rresp    = dram.rresp;
-  assign flow.rlast    = dram.rlast;
-  assign loader.rid    = dram.rid;
-  assign loader.rdata  = dram.rdata;
-  assign loader.rresp  = dram.rresp;
-  assign loader.rlast  = dram.rlast;
+  logic                r_valid;
+  logic                r_take;
+  logic [ SLICE_W-1:0] r_count;
+  logic [AXI_ID_W-1:0] r_id;
+  logic [  DATA_W-1:0] r_data;
+  logic [         1:0] r_resp;
+  logic                r_last;
+
+  assign dram.rready = rst_n && (r_count != SLICE_W'(SLICE));
+
+  ndp_fifo #(
+      .WIDTH(R_W),
+      .DEPTH(SLICE)
+  ) u_r_slice (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (dram.rvalid && dram.rready),
+      .in_ready (),
+      .in_data  ({dram.rid, dram.rdata, dram.rresp, dram.rlast}),
+      .out_valid(r_valid),
+      .out_ready(r_take),
+      .out_data ({r_id, r_data, r_resp, r_last}),
+      .count    (r_count)
+  );
+
+  assign flow.rvalid   = r_valid && !r_id[ID_CLIENT];
+  assign loader.rvalid = r_valid && r_id[ID_CLIENT];
+  assign r_take        = r_id[ID_CLIENT] ? loader.rready : flow.rready;
+
+  assign flow.rid      = r_id;
+  assign flow.rdata    = r_data;
+  assign flow.rresp    = r_resp;
+  assign flow.rlast    = r_last;
+  assign loader.rid    = r_id;
+  assign loader.rdata  = r_data;
+  assign loader.rresp  = r_resp;
+  assign loader.rlast  = r_last;
 
   // WRITE ADDRESS
   logic [SLICE_W-1:0] aw_count;

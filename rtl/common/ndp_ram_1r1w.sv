@@ -13,15 +13,40 @@ module ndp_ram_1r1w #(
     output logic [ WIDTH-1:0] rdata
 );
 
-  logic [WIDTH-1:0] mem[DEPTH];
+`ifdef NDP_MACROS
+  localparam bit MACRO = WIDTH * DEPTH > 4096;
+`else
+  localparam bit MACRO = 1'b0;
+`endif
 
-  // A read of the address being written returns the old word.
-  always_ff @(posedge clk) begin
-    if (we) begin
-      mem[waddr] <= wdata;
-    end
-    if (re) begin
-      rdata <= mem[raddr];
+  // MACRO VIEW
+  if (MACRO) begin : g_macro
+    ndp_ram_1r1w_macro #(
+        .WIDTH (WIDTH),
+        .DEPTH (DEPTH),
+        .ADDR_W(ADDR_W)
+    ) u_macro (
+        .clk  (clk),
+        .we   (we),
+        .waddr(waddr),
+        .wdata(wdata),
+        .re   (re),
+        .raddr(raddr),
+        .rdata(rdata)
+    );
+
+    // BEHAVIOURAL VIEW
+  end else begin : g_array
+    logic [WIDTH-1:0] mem[DEPTH];
+
+    // A read of the address being written returns the old word.
+    always_ff @(posedge clk) begin
+      if (we) begin
+        mem[waddr] <= wdata;
+      end
+      if (re) begin
+        rdata <= mem[raddr];
+      end
     end
   end
 

@@ -12,14 +12,38 @@ module ndp_ram_sp #(
     output logic [ WIDTH-1:0] rdata
 );
 
-  logic [WIDTH-1:0] mem[DEPTH];
+`ifdef NDP_MACROS
+  localparam bit MACRO = WIDTH * DEPTH > 4096;
+`else
+  localparam bit MACRO = 1'b0;
+`endif
 
-  always_ff @(posedge clk) begin
-    if (en) begin
-      if (we) begin
-        mem[addr] <= wdata;
-      end else begin
-        rdata <= mem[addr];
+  // MACRO VIEW
+  if (MACRO) begin : g_macro
+    ndp_ram_sp_macro #(
+        .WIDTH (WIDTH),
+        .DEPTH (DEPTH),
+        .ADDR_W(ADDR_W)
+    ) u_macro (
+        .clk  (clk),
+        .en   (en),
+        .we   (we),
+        .addr (addr),
+        .wdata(wdata),
+        .rdata(rdata)
+    );
+
+    // BEHAVIOURAL VIEW
+  end else begin : g_array
+    logic [WIDTH-1:0] mem[DEPTH];
+
+    always_ff @(posedge clk) begin
+      if (en) begin
+        if (we) begin
+          mem[addr] <= wdata;
+        end else begin
+          rdata <= mem[addr];
+        end
       end
     end
   end

@@ -1,0 +1,1 @@
+syn/fakeram_models.sv
