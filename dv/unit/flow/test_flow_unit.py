@@ -1,0 +1,324 @@
+import cocotb
+
+import ndp_types as T
+from flow_bench import ACK, SYN, FlowBench
+from model.layout import FLOW_KEY, FS_ESTABLISHED, FS_SYN_ONLY, REST_KEY_W, TAG_KEY_W
+
+
+async def settle(bench, packets):
+    await bench.wait_packets(packets)
+    await bench.drain()
+
+
+@cocotb.test()
+async def new_flow_then_hits(dut):
+    bench = FlowBench(dut, seed=1)
+    await bench.start()
+    key = bench.key_for()
+    first = bench.send(key, SYN)
+    await settle(bench, [first])
+    assert first.result["status"] == T.LK_NEW
+    packets = []
+    for index in range(6):
+        packets.append(bench.send(key, ACK, direction=index % 2))
+        await settle(bench, packets)
+    assert all(packet.result["status"] == T.LK_HIT for packet in packets)
+    assert (bench.hit_events, bench.miss_events) == (6, 1), \
+        f"events hit {bench.hit_events} miss {bench.miss_events}, expected 6 and 1"
+
+
+@cocotb.test()
+async def midstream_policies(dut):
+    bench = FlowBench(dut, seed=2)
+    await bench.start()
+    pickup = bench.send(bench.key_for(), ACK)
+    await settle(bench, [pickup])
+    assert pickup.result["status"] == T.LK_PICKUP
+    for policy in (1, 2):
+        bench.cfg["midstream"] = policy
+        dut.cfg.value = T.CFG.pack(bench.cfg)
+        await bench.clocks(4)
+        packet = bench.send(bench.key_for(), ACK)
+        await settle(bench, [packet])
+        assert packet.result["status"] == T.LK_REJECT
+
+
+async def set_state(bench, entry, flow, state):
+    done = []
+
+    def taken(_):
+        flow.update(bench.cycles.now, state=state)
+        done.append(1)
+    bench.write_tcp(entry, state=state, on_taken=taken)
+    while not done:
+        await bench.clocks(1)
+
+
+async def fill_bucket(bench, bucket, state=FS_ESTABLISHED):
+    keys = [bench.key_for(bucket) for _ in range(4)]
+    packets = [bench.send(key, SYN) for key in keys]
+    await settle(bench, packets)
+    for key in keys:
+        flow = bench.flows[key]
+        entry = next(entry for entry, holder in bench.holder.items() if holder == key)
+        if flow.state != state:
+            await set_state(bench, entry, flow, state)
+    await bench.drain()
+    return keys
+
+
+@cocotb.test()
+async def table_full_fail_open(dut):
+    bench = FlowBench(dut, seed=3)
+    await bench.start()
+    await fill_bucket(bench, 1)
+    packet = bench.send(bench.key_for(1), SYN)
+    await settle(bench, [packet])
+    assert packet.result["status"] == T.LK_UNTRACKED
+
+
+@cocotb.test()
+async def table_full_fail_closed(dut):
+    bench = FlowBench(dut, seed=4, fail_closed=1)
+    await bench.start()
+    await fill_bucket(bench, 2)
+    packets = [bench.send(bench.key_for(2), flags) for flags in (SYN, ACK)]
+    await settle(bench, packets)
+    assert all(packet.result["status"] == T.LK_REJECT for packet in packets)
+    assert packets[0].result["reason"] == T.RSN_TABLE_FULL
+
+
+@cocotb.test()
+async def table_clear(dut):
+    bench = FlowBench(dut, seed=5, bucket_log2=6)
+    await bench.start()
+    keys = [bench.key_for() for _ in range(12)]
+    await settle(bench, [bench.send(key, SYN) for key in keys])
+    bench.cfg["enable"] = 0
+    dut.cfg.value = T.CFG.pack(bench.cfg)
+    await bench.clocks(10)
+    await bench.table_clear()
+    bench.cfg["enable"] = 1
+    dut.cfg.value = T.CFG.pack(bench.cfg)
+    await bench.clocks(4)
+    again = [bench.send(key, SYN) for key in keys]
+    await settle(bench, again)
+    assert all(packet.result["status"] == T.LK_NEW for packet in again)
+
+
+async def random_traffic(dut, seed, bucket_log2, flows, packets, hold=0.0, ready=0.75, sets=None,
+                         latency=(4, 60), write_latency=None, v6=False):
+    bench = FlowBench(dut, seed=seed, bucket_log2=bucket_log2, ready=ready, hold_fraction=hold,
+                      dram_latency=latency)
+    await bench.start(watchdog_cycles=600000)
+    if write_latency:
+        bench.dram.write_latency = write_latency
+    rng = bench.rng
+    if sets:
+        chosen = [rng.randrange(T.CACHE_SETS) for _ in range(sets)]
+        span = 1 << (bucket_log2 - T.SET_W)
+        buckets = [base + T.CACHE_SETS * index for base in chosen for index in range(span)]
+    else:
+        buckets = [rng.randrange(1 << bucket_log2) for _ in range(max(1, flows // 3))]
+    keys = [bench.key_for(rng.choice(buckets), v6) for _ in range(flows)]
+    sent = []
+    while len(sent) < packets:
+        idle = [key for key in keys if not bench.order.get(key) and
+                not any(p.key == key for p in bench.packets.values())]
+        if idle:
+            key = rng.choice(idle)
+            flags = SYN if key not in bench.flows and rng.random() < 0.6 else ACK
+            sent.append(bench.send(key, flags, rng.getrandbits(1), rng.randint(0, 3)))
+        await bench.clocks(rng.randint(0, 3))
+        if bench.held and rng.random() < 0.01:
+            bench.release_held()
+    bench.release_held()
+    await settle(bench, sent)
+    dut._log.info(f"hits {bench.hits} fills {bench.misses} write-backs {bench.write_backs} "
+                  f"events {bench.hit_events}/{bench.miss_events} DRAM reads {bench.dram.read_count}")
+    bench.check_events()
+    bench.check_dram()
+    return bench
+
+
+@cocotb.test()
+async def random_small_table(dut):
+    await random_traffic(dut, seed=11, bucket_log2=4, flows=40, packets=400)
+
+
+@cocotb.test()
+async def random_evictions(dut):
+    bench = await random_traffic(dut, seed=12, bucket_log2=T.SET_W + 2, flows=40, packets=600,
+                                 hold=0.15, sets=2)
+    assert bench.write_backs > 0, "no write-back exercised"
+
+
+# MURPHI COUNTEREXAMPLES
+
+@cocotb.test()
+async def test_syn_takeover_cached(dut):
+    bench = FlowBench(dut, seed=21)
+    await bench.start()
+    bench.allow_takeover = True
+    keys = await fill_bucket(bench, 3)
+    for key in keys[2:]:
+        flow = bench.flows[key]
+        entry = next(entry for entry, holder in bench.holder.items() if holder == key)
+        await set_state(bench, entry, flow, FS_SYN_ONLY)
+    await bench.drain()
+    packet = bench.send(bench.key_for(3), SYN)
+    await settle(bench, [packet])
+    assert packet.result["status"] == T.LK_UNTRACKED, "a cached SYN-only way was taken over"
+
+
+@cocotb.test()
+async def test_wb_race_bucket_read(dut):
+    bench = await random_traffic(dut, seed=22, bucket_log2=T.SET_W + 1, flows=16, packets=500,
+                                 sets=1, latency=(1, 150))
+    assert bench.write_backs > 0, "no write-back exercised"
+
+
+async def pin_set(bench, bucket, count):
+    keys = [bench.key_for(bucket) for _ in range(count)]
+    bench.hold_fraction = 1.0
+    await bench.wait_packets([bench.send(key, SYN) for key in keys])
+    for _ in range(200):
+        if len(bench.held) == count:
+            break
+        await bench.clocks(1)
+    bench.hold_fraction = 0.0
+    return keys
+
+
+@cocotb.test()
+async def test_replay_order(dut):
+    bench = FlowBench(dut, seed=23, bucket_log2=T.SET_W + 1)
+    await bench.start()
+    base = bench.rng.randrange(T.CACHE_SETS)
+    await pin_set(bench, base, 3)
+    key = bench.key_for(base + T.CACHE_SETS)
+    await settle(bench, [bench.send(key, SYN)])
+    other = bench.key_for(base + T.CACHE_SETS)
+    await settle(bench, [bench.send(other, ACK)])
+    burst = [bench.send(key, ACK, index % 2) for index in range(12)]
+    bench.release_held()
+    await settle(bench, burst)
+
+
+@cocotb.test()
+async def test_reset_cmd_pin_release(dut):
+    bench = FlowBench(dut, seed=24, bucket_log2=T.SET_W + 1)
+    await bench.start()
+    base = bench.rng.randrange(T.CACHE_SETS)
+    await pin_set(bench, base, 3)
+    bench.auto_serve = False
+    key = bench.key_for(base)
+    packet = bench.send(key, SYN)
+    await bench.wait_packets([packet])
+    entry = packet.result["entry"]
+    bench.flows[key].pending = 0
+    waiting = bench.send(bench.key_for(base + T.CACHE_SETS), ACK)
+    await bench.clocks(30)
+    bench.send_reset(entry, 1)
+    bench.release(entry)
+    bench.auto_serve = True
+    for _ in range(2000):
+        if not bench.reset_expect:
+            break
+        await bench.clocks(1)
+    assert not bench.reset_expect, "reset command gave no lookup"
+    reset = [item for item in bench.results if item[0] == "reset"][-1][2]
+    assert bench.holder.get(entry) == key, "reset command read a refilled entry"
+    bench.release_held()
+    await settle(bench, [waiting])
+
+
+@cocotb.test()
+async def test_park_full_replay(dut):
+    bench = FlowBench(dut, seed=25, bucket_log2=T.SET_W + 1)
+    await bench.start(watchdog_cycles=400000)
+    base = bench.rng.randrange(T.CACHE_SETS)
+    held = await pin_set(bench, base, 4)
+    key = bench.key_for(base + T.CACHE_SETS)
+    parked = [bench.send(key, ACK) for _ in range(T.PARK_DEPTH + 4)]
+    hit = bench.send(held[0], ACK)
+    await bench.clocks(500)
+    bench.release_held()
+    await settle(bench, parked + [hit])
+
+
+@cocotb.test()
+async def test_park_full_held(dut):
+    bench = FlowBench(dut, seed=26, bucket_log2=T.SET_W + 1)
+    await bench.start(watchdog_cycles=400000)
+    base = bench.rng.randrange(T.CACHE_SETS)
+    held = await pin_set(bench, base, 4)
+    parked = [bench.send(bench.key_for(base + T.CACHE_SETS), ACK) for _ in range(3)]
+    hits = [bench.send(key, ACK) for key in held]
+    await bench.wait_packets(hits)
+    bench.release_held()
+    await settle(bench, parked + hits)
+
+
+@cocotb.test()
+async def test_wb_double_evict(dut):
+    bench = await random_traffic(dut, seed=27, bucket_log2=T.SET_W + 2, flows=7, packets=400,
+                                 sets=1, latency=(2, 20), write_latency=(150, 400))
+    assert bench.write_backs > 0, "no write-back exercised"
+
+
+# IPV6 KEYS SPLIT BETWEEN TAG AND RECORD
+
+def twin_keys(bench, bucket, count):
+    """IPv6 keys of one bucket that share key[236:0] and differ in the key rest."""
+    rng, mask = bench.rng, (1 << bench.cfg["bucket_log2"]) - 1
+    base = bench.key_for(bucket, v6=True)
+    fields = FLOW_KEY.unpack(base)
+    base = FLOW_KEY.pack(dict(fields, addr_hi=(1 << 128) - 1 - rng.getrandbits(8)))
+    keys = []
+    while len(keys) < count:
+        rest = rng.getrandbits(REST_KEY_W)
+        key = base & ((1 << TAG_KEY_W) - 1) | rest << TAG_KEY_W
+        if bench.hash(key) & mask == bucket and key not in keys and key not in bench.flows:
+            keys.append(key)
+    return keys
+
+
+async def evict_set(bench, bucket):
+    """Touches four established flows of other buckets of the set, so the set holds only them."""
+    if not hasattr(bench, "pool"):
+        others = [bucket + T.CACHE_SETS * index for index in range(1, 4)]
+        bench.pool = [bench.key_for(bench.rng.choice(others)) for _ in range(4)]
+        for key in bench.pool:
+            packet = bench.send(key, SYN)
+            await settle(bench, [packet])
+            await set_state(bench, packet.result["entry"], bench.flows[key], FS_ESTABLISHED)
+    else:
+        for key in bench.pool:
+            await settle(bench, [bench.send(key, ACK)])
+    await bench.drain()
+
+
+@cocotb.test()
+async def test_key_rest_collision(dut):
+    bench = FlowBench(dut, seed=28, bucket_log2=T.SET_W + 2)
+    await bench.start(watchdog_cycles=400000)
+    bucket = bench.rng.randrange(T.CACHE_SETS)
+    keys = twin_keys(bench, bucket, 3)
+    for index, key in enumerate(keys[:2]):
+        packet = bench.send(key, SYN)
+        await settle(bench, [packet])
+        assert packet.result["status"] == T.LK_NEW, f"twin {index}: status {packet.result['status']}"
+        await set_state(bench, packet.result["entry"], bench.flows[key], FS_ESTABLISHED)
+        await evict_set(bench, bucket)
+    assert bench.flows[keys[0]].flow_id != bench.flows[keys[1]].flow_id
+    pickup = bench.send(keys[2], ACK)
+    await settle(bench, [pickup])
+    assert pickup.result["status"] == T.LK_PICKUP, f"third twin: status {pickup.result['status']}"
+    await evict_set(bench, bucket)
+    again = [bench.send(key, ACK, index % 2) for index, key in enumerate(keys)]
+    await settle(bench, again)
+    assert all(packet.result["status"] == T.LK_HIT for packet in again)
+    await evict_set(bench, bucket)
+    assert bench.check_dram() >= 3
+    bench.check_events()
