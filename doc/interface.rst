@@ -504,8 +504,9 @@ cell count (cells of accepted packets not yet released).
   restart on one of eight pseudo-directions chosen by the bucket's low bits,
   and forwarded on its verdict), else it takes reason ``TABLE_FULL``.
 * A non-SYN segment of an unknown flow follows ``POLICY.midstream``: pick
-  up (the flow is installed as established with a flagged restart, and its
-  direction is synchronized from this segment), or reason ``MIDSTREAM``.
+  up (the flow takes a way as a SYN does and is installed as established
+  with a flagged restart, and its direction is synchronized from this
+  segment), or reason ``MIDSTREAM``.
 * A new flow's record starts with a zero TCP part and both scan parts at
   the start state of the current generation.
 * The table-clear command writes every bucket of the current
@@ -633,6 +634,10 @@ sequence number of the byte that completed the match).
 * Reset also sends the flow to closed and drops every later packet of both
   directions with ``RESET_FLOW`` until the entry is refilled or a new
   connection starts. RST generation is not built yet.
+
+The blocked rule is applied before any other: a job of a blocked direction,
+whatever its kind, is dropped with ``BLOCKED`` when a byte or its FIN is at
+or past the block point, and forwarded unscanned otherwise.
 
 A packet with a block or reset match is scanned to its end and all its
 matches count; its block point is that of the first block or reset match.
@@ -875,8 +880,9 @@ Ordering and collisions
   operations on one entry in one cycle (a TCP write, a scan-part store, a
   pin release) touch different fields and all take effect.
 * At most one engine holds a flow direction. The engine stores the scan part,
-  then hands over its last verdict, then releases the direction, so the next
-  engine loads the stored state and its verdicts follow.
+  then puts its last verdict into the verdict FIFO, then releases the
+  direction, so the next engine loads the stored state and its verdicts
+  follow in the same FIFO.
 * A buffer cell is either free or in exactly one frame's chain; a frame's
   cells return to the free list after its last egress beat or at its drop.
 * A reset verdict and later verdicts of the reverse direction: every verdict
