@@ -7,23 +7,46 @@ module ndp_flow_chk
     input logic rst_n,
 
     // SET PIPELINE
-    input logic                  pin_op,
-    input logic      [PIN_W-1:0] pin_count,
-    input logic                  install_take,
-    input logic      [PIN_W-1:0] victim_pin,
-    input logic                  victim_valid,
-    input logic      [ WAYS-1:0] set_valid,
-    input logic      [      1:0] victim,
-    input set_tag_t              set_tag,
-    input flow_key_t             install_key,
-    input logic                  pinned_replay,
-    input logic                  hit_op,
-    input logic      [ WAYS-1:0] hit_vec,
-    input logic                  cmd_valid,
-    input logic                  cmd_ready,
-    input logic                  park_en,
-    input logic                  park_new,
-    input logic                  park_free_valid,
+    input logic                          pin_op,
+    input logic      [        PIN_W-1:0] pin_count,
+    input logic                          install_take,
+    input logic      [        PIN_W-1:0] victim_pin,
+    input logic                          victim_valid,
+    input logic      [         WAYS-1:0] set_valid,
+    input logic      [              1:0] victim,
+    input set_tag_t                      set_tag,
+    input flow_key_t                     install_key,
+    input logic                          pinned_replay,
+    input logic                          hit_op,
+    input logic      [         WAYS-1:0] hit_vec,
+    input logic                          cmd_valid,
+    input logic                          cmd_ready,
+    input logic                          park_en,
+    input logic                          park_new,
+    input logic                          park_free_valid,
+    input logic                          tag_read,         // stage 2 holds an op that read the tags
+    input logic      [        SET_W-1:0] stage2_set,
+    input logic      [         WAYS-1:0] set_dirty,
+    input logic      [         WAYS-1:0] valid_now,
+    input logic      [         WAYS-1:0] dirty_now,
+    input logic                          tag_we,
+    input set_tag_t                      tag_wdata,
+    input logic                          new_hit,
+    input logic      [      ENTRY_W-1:0] new_hit_entry,
+    input logic      [      ENTRY_W-1:0] install_entry,
+    input logic      [       MSHR_W-1:0] install_mshr,
+    input logic      [     BUCKET_W-1:0] install_bucket,
+    input logic      [              1:0] install_dway,
+    input logic                          pin_cells_op,
+    input logic      [   CELL_CNT_W-1:0] cells_count,
+    input logic      [FRAME_CELLS_W-1:0] cells_sub,
+    input logic                          replay_offered,   // replay valid with nothing above it
+    input logic                          replay_grant,
+
+    // ENTRY PORTS
+    input logic tcp_wr_valid,
+    input logic pin_rel_valid,
+    input logic pin_rel_ready,
 
     // MSHR FILE
     input logic                              alloc_en,
@@ -31,6 +54,19 @@ module ndp_flow_chk
     input logic [   MSHRS-1:0]               mshr_valid,
     input logic [   MSHRS-1:0][BUCKET_W-1:0] mshr_bucket,
     input logic                              mshr_free_valid,
+    input logic [   MSHRS-1:0]               mshr_walk,
+    input logic [   MSHRS-1:0]               mshr_moving,      // walks, installs or reads a record
+    input logic                              res_valid,
+    input logic [  MSHR_W-1:0]               res_idx,
+
+    // WRITE-BACK BUFFER
+    input logic                  wb_alloc_en,
+    input logic [  BUCKET_W-1:0] wb_alloc_bucket,
+    input logic [           1:0] wb_alloc_dway,
+    input logic [  WB_SLOTS-1:0] wb_busy,
+    input logic [  BUCKET_W-1:0] wb_bucket      [WB_SLOTS],
+    input logic [           1:0] wb_dway        [WB_SLOTS],
+    input logic [AXI_ADDR_W-1:0] bucket_base,
 
     // RESULT CHANNEL
     input logic    lookup_valid,
@@ -38,29 +74,94 @@ module ndp_flow_chk
     input lookup_t lookup_data,
 
     // DRAM
-    input logic                arvalid,
-    input logic                arready,
-    input logic [AXI_ID_W-1:0] arid,
-    input logic                awvalid,
-    input logic                awready,
-    input logic [AXI_ID_W-1:0] awid
+    input logic                  arvalid,
+    input logic                  arready,
+    input logic [  AXI_ID_W-1:0] arid,
+    input logic [AXI_ADDR_W-1:0] araddr,
+    input logic                  awvalid,
+    input logic                  awready,
+    input logic [  AXI_ID_W-1:0] awid
 );
 
-  logic [MSHRS-1:0] alloc_match;
-  logic [ WAYS-1:0] key_dup;
+  logic [   MSHRS-1:0] alloc_match;
+  logic [    WAYS-1:0] key_dup;
+  logic [    WAYS-1:0] way_cached;
+  logic [WB_SLOTS-1:0] wb_same_way;
+  logic [WB_SLOTS-1:0] wb_install_way;
+  logic [   MSHRS-1:0] replay_guard_q;
+  logic [ ENTRY_W-1:0] replay_entry_q [MSHRS];
+  logic [   MSHRS-1:0] guard_hit;
+  logic [   MSHRS-1:0] read_raced_q;
+  logic [   MSHRS-1:0] read_raced;
+  logic [   MSHRS-1:0] bucket_ar;
 
   always_comb begin
     for (int m = 0; m < MSHRS; m++) begin
       alloc_match[m] = mshr_valid[m] && mshr_bucket[m] == alloc_bucket;
+      guard_hit[m] = replay_guard_q[m] && mshr_walk[m] && replay_entry_q[m] == new_hit_entry;
+      read_raced[m]  = read_raced_q[m] ||
+                       (wb_alloc_en && mshr_valid[m] && mshr_bucket[m] == wb_alloc_bucket);
+      bucket_ar[m]   = arvalid && arready && arid == AXI_ID_W'(m) &&
+                       araddr == bucket_base + (AXI_ADDR_W'(mshr_bucket[m]) << 7);
     end
     for (int w = 0; w < WAYS; w++) begin
       key_dup[w] = 2'(w) != victim && set_valid[w] && set_tag.way[w].key == install_key;
+      way_cached[w] = set_valid[w] && set_tag.way[w].bucket == install_bucket &&
+                      set_tag.way[w].dway == install_dway;
+    end
+    for (int s = 0; s < WB_SLOTS; s++) begin
+      wb_same_way[s] = wb_busy[s] && wb_bucket[s] == wb_alloc_bucket && wb_dway[s] == wb_alloc_dway;
+      wb_install_way[s] = wb_busy[s] && wb_bucket[s] == install_bucket &&
+                          wb_dway[s] == install_dway;
+    end
+  end
+
+  // REPLAY GUARD
+  // An installed entry stays guarded until its MSHR's walk ends or another
+  // flow is installed there.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      replay_guard_q <= '0;
+    end else begin
+      for (int m = 0; m < MSHRS; m++) begin
+        if (install_take && install_mshr == MSHR_W'(m)) begin
+          replay_guard_q[m] <= 1'b1;
+          replay_entry_q[m] <= install_entry;
+        end else if (!mshr_walk[m] || (install_take && install_entry == replay_entry_q[m])) begin
+          replay_guard_q[m] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  // BUCKET READS RACED BY A WRITE-BACK
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      read_raced_q <= '0;
+    end else begin
+      for (int m = 0; m < MSHRS; m++) begin
+        if (bucket_ar[m]) begin
+          read_raced_q[m] <= 1'b0;
+        end else if (!mshr_valid[m]) begin
+          read_raced_q[m] <= 1'b0;
+        end else begin
+          read_raced_q[m] <= read_raced[m];
+        end
+      end
     end
   end
 
   // PINS
   a_pin_underflow :
   assert property (@(posedge clk) disable iff (!rst_n) pin_op |-> pin_count != '0);
+
+  // a packet's TCP write is applied before its pin release
+  a_tcp_before_pin :
+  assert property (@(posedge clk) disable iff (!rst_n) pin_rel_valid && pin_rel_ready |-> !tcp_wr_valid);
+
+  a_cells_underflow :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    pin_cells_op |-> cells_count >= CELL_CNT_W'(cells_sub));
 
   a_victim_unpinned :
   assert property (@(posedge clk) disable iff (!rst_n) install_take && victim_valid |-> victim_pin == '0);
@@ -72,6 +173,45 @@ module ndp_flow_chk
   // the installed flow's first packet holds the pin taken at install
   a_pinned_replay_hits :
   assert property (@(posedge clk) disable iff (!rst_n) pinned_replay |-> hit_vec != '0);
+
+  // stage 2 sees every tag, valid and dirty update of the cycles before
+  a_tags_fresh :
+  assert property (@(posedge clk) disable iff (!rst_n) tag_read && $past(
+      tag_we
+  ) && $past(
+      stage2_set
+  ) == stage2_set |-> set_tag == $past(
+      tag_wdata
+  ));
+
+  a_valid_fresh :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    tag_read |-> set_valid == valid_now && set_dirty == dirty_now);
+
+  // a new packet never hits an entry whose parked packets still replay
+  a_replay_order :
+  assert property (@(posedge clk) disable iff (!rst_n) new_hit |-> guard_hit == '0);
+
+  a_replay_first :
+  assert property (@(posedge clk) disable iff (!rst_n) replay_offered |-> replay_grant);
+
+  // WAYS
+  // no install names a DRAM way that is cached or still being written back
+  a_way_not_cached :
+  assert property (@(posedge clk) disable iff (!rst_n) install_take |-> way_cached == '0);
+
+  a_way_not_in_wb :
+  assert property (@(posedge clk) disable iff (!rst_n) install_take |-> wb_install_way == '0);
+
+  a_one_wb_per_way :
+  assert property (@(posedge clk) disable iff (!rst_n) wb_alloc_en |-> wb_same_way == '0);
+
+  // a bucket copy raced by a write-back of its bucket is read again
+  a_raced_read_dropped :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    res_valid && read_raced[res_idx] |=> !mshr_moving[$past(
+      res_idx
+  )]);
 
   a_hit_unique :
   assert property (@(posedge clk) disable iff (!rst_n) hit_op |-> $onehot0(hit_vec));
@@ -121,7 +261,8 @@ endmodule
 bind ndp_flow ndp_flow_chk u_flow_chk (
     .clk(clk),
     .rst_n(rst_n),
-    .pin_op(u_tags.stage2.op == ndp_flow_pkg::OP_PIN_REL),
+    .pin_op         (u_tags.stage2.op == ndp_flow_pkg::OP_PIN_REL ||
+                   (u_tags.stage2.op == ndp_flow_pkg::OP_TCP_WR && u_tags.stage2.tcp.unpin)),
     .pin_count(u_tags.stage2_meta.way[u_tags.stage2.way].pin),
     .install_take(u_tags.install_take),
     .victim_pin(u_tags.stage2_meta.way[u_tags.victim].pin),
@@ -139,17 +280,52 @@ bind ndp_flow ndp_flow_chk u_flow_chk (
     .park_en(park_en),
     .park_new(park_new),
     .park_free_valid(park_free_valid),
+    .tag_read       (u_tags.stage2.op inside {ndp_flow_pkg::OP_REPLAY, ndp_flow_pkg::OP_INSTALL,
+                                            ndp_flow_pkg::OP_RESET, ndp_flow_pkg::OP_NEW}),
+    .stage2_set(u_tags.stage2.set),
+    .set_dirty(u_tags.set_dirty),
+    .valid_now(u_tags.valid_q[u_tags.stage2.set]),
+    .dirty_now(u_tags.dirty_q[u_tags.stage2.set]),
+    .tag_we(u_tags.tag_we),
+    .tag_wdata(u_tags.tag_wdata),
+    .new_hit(u_tags.stage2.op == ndp_flow_pkg::OP_NEW && u_tags.cmd_valid),
+    .new_hit_entry(u_tags.cmd.entry),
+    .install_entry({u_tags.stage2.set, u_tags.victim}),
+    .install_mshr(u_tags.stage2.install.mshr),
+    .install_bucket(u_tags.stage2.install.bucket),
+    .install_dway(u_tags.stage2.install.dway),
+    .pin_cells_op(u_tags.stage2.op == ndp_flow_pkg::OP_PIN_REL),
+    .cells_count(u_tags.stage2_meta.way[u_tags.stage2.way].cells),
+    .cells_sub(u_tags.stage2.pin.cells_sub),
+    .replay_offered (u_tags.replay_valid && u_tags.sel_producer && !u_tags.tcp_valid &&
+                   !u_tags.pin_valid),
+    .replay_grant(u_tags.replay_grant),
+    .tcp_wr_valid(tcp_wr.valid),
+    .pin_rel_valid(pin_rel.valid),
+    .pin_rel_ready(pin_rel.ready),
     .alloc_en(alloc_en),
     .alloc_bucket(alloc_bucket),
     .mshr_valid(mshr_valid),
     .mshr_bucket(mshr_bucket),
     .mshr_free_valid(mshr_free_valid),
+    .mshr_walk(mshr_walk),
+    .mshr_moving(u_mshr.mshr_walk | u_mshr.inst_req | u_mshr.ar_req),
+    .res_valid(u_mshr.res2_valid),
+    .res_idx(u_mshr.res2_idx),
+    .wb_alloc_en(wb_alloc_en),
+    .wb_alloc_bucket(wb_alloc.bucket),
+    .wb_alloc_dway(wb_alloc.dway),
+    .wb_busy(wb_busy),
+    .wb_bucket(u_wb.slot_bucket_q),
+    .wb_dway(u_wb.slot_dway_q),
+    .bucket_base(cfg.bucket_base),
     .lookup_valid(lookup.valid),
     .lookup_ready(lookup.ready),
     .lookup_data(lookup.data),
     .arvalid(axi.arvalid),
     .arready(axi.arready),
     .arid(axi.arid),
+    .araddr(axi.araddr),
     .awvalid(axi.awvalid),
     .awready(axi.awready),
     .awid(axi.awid)

@@ -30,6 +30,7 @@ module ndp_flow
 
   // SET PIPELINE AND MSHR FILE
   logic                                   tcp_to_tags;
+  logic                                   pin_to_tags;
   logic                                   store_tcp_ready;
   logic                                   replay_valid;
   replay_t                                replay_req;
@@ -118,8 +119,12 @@ module ndp_flow
       .out_hash (hashed_hash)
   );
 
+  // A pin release waits while a TCP write is offered, even one the store
+  // holds back for a fill, so that a packet's cell add lands before its
+  // release and the entry cannot be refilled in between.
   assign tcp_to_tags  = tcp_wr.valid && store_tcp_ready;
   assign tcp_wr.ready = store_tcp_ready;
+  assign pin_to_tags  = pin_rel.valid && !tcp_wr.valid;
 
   ndp_flow_tags u_tags (
       .clk            (clk),
@@ -132,7 +137,7 @@ module ndp_flow
       .new_hash       (hashed_hash),
       .tcp_valid      (tcp_to_tags),
       .tcp_data       (tcp_wr.data),
-      .pin_valid      (pin_rel.valid),
+      .pin_valid      (pin_to_tags),
       .pin_ready      (pin_rel.ready),
       .pin_data       (pin_rel.data),
       .reset_valid    (reset_cmd.valid),
