@@ -74,48 +74,64 @@ module ndp_axi_arb
   );
 
   // READ DATA
-  // A register slice takes the R channel off the port before the clients'
-  // ID matching. The top ID bit names the client, so each client's reads
-  // return in order.
-  localparam int R_W = AXI_ID_W + DATA_W + 2 + 1;
+  // The R channel is registered before the clients' ID matching: an output
+  // register with a skid register behind it, so the data the clients see
+  // comes from one flop. The top ID bit names the client, so each client's
+  // reads return in order.
+  typedef struct packed {
+    logic [AXI_ID_W-1:0] id;
+    logic [DATA_W-1:0]   data;
+    logic [1:0]          resp;
+    logic                last;
+  } r_beat_t;
 
-  logic                r_valid;
-  logic                r_take;
-  logic [ SLICE_W-1:0] r_count;
-  logic [AXI_ID_W-1:0] r_id;
-  logic [  DATA_W-1:0] r_data;
-  logic [         1:0] r_resp;
-  logic                r_last;
+  r_beat_t r_in;
+  r_beat_t r_out;
+  r_beat_t r_skid;
+  logic    r_out_valid;
+  logic    r_skid_valid;
+  logic    r_in_fire;
+  logic    r_take;
+  logic    r_out_free;
 
-  assign dram.rready = rst_n && (r_count != SLICE_W'(SLICE));
+  assign r_in        = '{id: dram.rid, data: dram.rdata, resp: dram.rresp, last: dram.rlast};
+  assign dram.rready = rst_n && !r_skid_valid;
+  assign r_in_fire   = dram.rvalid && dram.rready;
+  assign r_take      = r_out_valid && (r_out.id[ID_CLIENT] ? loader.rready : flow.rready);
+  assign r_out_free  = !r_out_valid || r_take;
 
-  ndp_fifo #(
-      .WIDTH(R_W),
-      .DEPTH(SLICE)
-  ) u_r_slice (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .in_valid (dram.rvalid && dram.rready),
-      .in_ready (),
-      .in_data  ({dram.rid, dram.rdata, dram.rresp, dram.rlast}),
-      .out_valid(r_valid),
-      .out_ready(r_take),
-      .out_data ({r_id, r_data, r_resp, r_last}),
-      .count    (r_count)
-  );
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      r_out_valid  <= 1'b0;
+      r_skid_valid <= 1'b0;
+    end else if (r_out_free) begin
+      r_out_valid  <= r_skid_valid || r_in_fire;
+      r_skid_valid <= 1'b0;
+    end else if (r_in_fire) begin
+      r_skid_valid <= 1'b1;
+    end
+  end
 
-  assign flow.rvalid   = r_valid && !r_id[ID_CLIENT];
-  assign loader.rvalid = r_valid && r_id[ID_CLIENT];
-  assign r_take        = r_id[ID_CLIENT] ? loader.rready : flow.rready;
+  always_ff @(posedge clk) begin
+    if (r_out_free) begin
+      r_out <= r_skid_valid ? r_skid : r_in;
+    end
+    if (r_in_fire && !r_out_free) begin
+      r_skid <= r_in;
+    end
+  end
 
-  assign flow.rid      = r_id;
-  assign flow.rdata    = r_data;
-  assign flow.rresp    = r_resp;
-  assign flow.rlast    = r_last;
-  assign loader.rid    = r_id;
-  assign loader.rdata  = r_data;
-  assign loader.rresp  = r_resp;
-  assign loader.rlast  = r_last;
+  assign flow.rvalid   = r_out_valid && !r_out.id[ID_CLIENT];
+  assign loader.rvalid = r_out_valid && r_out.id[ID_CLIENT];
+
+  assign flow.rid      = r_out.id;
+  assign flow.rdata    = r_out.data;
+  assign flow.rresp    = r_out.resp;
+  assign flow.rlast    = r_out.last;
+  assign loader.rid    = r_out.id;
+  assign loader.rdata  = r_out.data;
+  assign loader.rresp  = r_out.resp;
+  assign loader.rlast  = r_out.last;
 
   // WRITE ADDRESS
   logic [SLICE_W-1:0] aw_count;
