@@ -74,7 +74,10 @@ module ndp_scan
   logic            [      ENGINES-1:0]              out_ready;
   verdict_t                                         out_verdict     [ENGINES];
   logic            [      ENGINES-1:0]              out_gen_restart;
+  logic            [      ENGINES-1:0]              vq_req;
   logic            [      ENGINES-1:0]              vq_grant;
+  logic                                             vq_held;
+  logic            [      ENGINES-1:0]              vq_held_grant;
   logic                                             vq_in_valid;
   logic                                             vq_in_ready;
   logic            [    VERDICT_W-1:0]              vq_bits;
@@ -261,18 +264,32 @@ module ndp_scan
   end
 
   // VERDICT QUEUE
+  // A stalled offer keeps its engine as the only request, so a verdict that
+  // arrives meanwhile cannot take the grant and change the FIFO input.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      vq_held       <= 1'b0;
+      vq_held_grant <= '0;
+    end else begin
+      vq_held       <= vq_in_valid && !vq_in_ready;
+      vq_held_grant <= vq_grant;
+    end
+  end
+
+  assign vq_req = vq_held ? vq_held_grant : out_valid;
+
   ndp_rr_arb #(
       .N(ENGINES)
   ) u_vq_arb (
       .clk    (clk),
       .rst_n  (rst_n),
-      .req    (out_valid),
+      .req    (vq_req),
       .advance(vq_in_ready),
       .grant  (vq_grant)
   );
 
   assign out_ready   = vq_grant & {ENGINES{vq_in_ready}};
-  assign vq_in_valid = |out_valid;
+  assign vq_in_valid = |vq_req;
 
   always_comb begin
     vq_bits        = '0;
