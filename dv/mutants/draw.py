@@ -28,11 +28,25 @@ OPERATORS = [
 
 CONTROL = re.compile(r"\b(if|case|valid|ready|state|busy|full|empty|grant|last|start|done)\b")
 
-# Tests that catch faults in each unit, by default the top-level smoke test.
+# The test run against each unit's faults: its own unit testbench where it
+# has one, else the top-level module that exercises it most.
 DEFAULT_TEST = {
     "flow": "unit:flow",
     "scan": "unit:scan",
+    "regs": "top:test_startup",
 }
+
+
+ASSIGNMENT = re.compile(r"^\s*[\w.\[\]:+\- ]+<=")
+
+
+def applicable(code):
+    # a non-blocking assignment's <= is no comparison
+    body = ASSIGNMENT.sub("", code, count=1)
+    for pattern, replacement in OPERATORS:
+        if re.search(pattern, body):
+            return pattern, replacement, code[: len(code) - len(body)], body
+    return None
 
 
 def candidate_lines(unit):
@@ -44,11 +58,9 @@ def candidate_lines(unit):
                 continue
             if "assert" in code or "$" in code:
                 continue
-            for pattern, _ in OPERATORS:
-                if re.search(pattern, code):
-                    kind = "control" if CONTROL.search(code) else "data"
-                    found.append((path.relative_to(ROOT).as_posix(), number, kind, code.rstrip()))
-                    break
+            if applicable(code):
+                kind = "control" if CONTROL.search(code) else "data"
+                found.append((path.relative_to(ROOT).as_posix(), number, kind, code.rstrip()))
     return found
 
 
@@ -60,10 +72,8 @@ def shuffled(items, seed):
 
 
 def mutate(code):
-    for pattern, replacement in OPERATORS:
-        if re.search(pattern, code):
-            return re.sub(pattern, replacement, code, count=1)
-    return None
+    pattern, replacement, head, body = applicable(code)
+    return head + re.sub(pattern, replacement, body, count=1)
 
 
 def main():
@@ -100,7 +110,7 @@ def main():
             new = mutate(code)
             rows.append({"id": f"M{next_id:02d}", "unit": unit, "file": file, "line": str(line),
                          "kind": kind, "old": code.strip(), "new": new.strip(),
-                         "test": DEFAULT_TEST.get(unit, "top:test_smoke")})
+                         "test": DEFAULT_TEST.get(unit, "top:test_flow")})
             next_id += 1
 
     with TABLE.open("w", newline="") as handle:

@@ -37,10 +37,13 @@ def run_one(row):
 
     # APPLY THE FAULT
     path = copy / row["file"]
+    # the nearest line that still holds the drawn text
     lines = path.read_text().splitlines(keepends=True)
-    index = int(row["line"]) - 1
-    if index >= len(lines) or row["old"] not in lines[index]:
+    drawn = int(row["line"]) - 1
+    places = [i for i, text in enumerate(lines) if text.strip() == row["old"]]
+    if not places:
         return "line gone"
+    index = min(places, key=lambda i: abs(i - drawn))
     lines[index] = lines[index].replace(row["old"], row["new"], 1)
     path.write_text("".join(lines))
 
