@@ -1,0 +1,502 @@
+from dataclasses import dataclass, field
+
+from . import frames
+from .frames import (TCP_ACK, TCP_FIN, TCP_RST, TCP_SYN, RSN_NONE, RSN_MIDSTREAM,
+                     RSN_TABLE_FULL, RSN_SYN_EST, RSN_RST_INEXACT, RSN_OUT_WINDOW,
+                     RSN_OVERLAP, RSN_CLOSED, RSN_OOO_TABLE, RSN_RULE,
+                     RSN_BLOCKED, RSN_RESET_FLOW)
+from .layout import FS_SYN_ONLY, FS_ESTABLISHED, FS_CLOSED
+
+MASK32 = 0xFFFFFFFF
+FLOW_CAP_CELLS = 256
+ALWAYS_DROP = range(16, 23)
+
+RA_ALERT, RA_DROP, RA_BLOCK, RA_RESET = range(4)
+MS_PICKUP, MS_DROP, MS_HOST = range(3)
+
+# counter indices
+CNT_RX, CNT_TX, CNT_HOST, CNT_ALERT, CNT_ALERT_LOST, CNT_RESTART, CNT_HIT, CNT_MISS = range(8)
+CNT_DROP_BASE = 8
+CNT_HOST_BASE = 32
+COUNTERS = 56
+
+
+def seq_lt(a, b):
+    return ((a - b) & MASK32) >> 31 == 1
+
+
+def seq_le(a, b):
+    return a == b or seq_lt(a, b)
+
+
+# TOEPLITZ HASH
+
+def toeplitz(hash_key, data):
+    """hash_key is the 320-bit number whose top byte is key byte 0."""
+    result = 0
+    bits = len(data) * 8
+    value = int.from_bytes(data, "big")
+    for index in range(bits):
+        if value >> (bits - 1 - index) & 1:
+            result ^= hash_key >> (320 - 32 - index) & MASK32
+    return result
+
+
+def key_bytes(key):
+    addr_lo, addr_hi, port_lo, port_hi = key
+    return (addr_lo.to_bytes(16, "big") + addr_hi.to_bytes(16, "big")
+            + port_lo.to_bytes(2, "big") + port_hi.to_bytes(2, "big"))
+
+
+def crc32c(data, crc=0):
+    crc ^= MASK32
+    for byte in data:
+        crc ^= byte
+        for _ in range(8):
+            crc = crc >> 1 ^ (0x82F63B78 if crc & 1 else 0)
+    return crc ^ MASK32
+
+
+# CONFIGURATION
+
+@dataclass
+class Config:
+    ttl_floor: int = 0
+    fail_closed: bool = False
+    midstream: int = MS_PICKUP
+    class_host: int = 0
+    bucket_log2: int = 8
+    hash_key: int = 0
+    generation: int = 0
+    start_state: int = 0
+    quantum: int = 2048
+
+    def host(self, reason):
+        if reason in ALWAYS_DROP:
+            return False
+        return bool(self.class_host >> reason & 1)
+
+
+# FLOW STATE
+
+@dataclass
+class TcpDir:
+    nxt: int = 0
+    wre: int = 0
+    wscale: int = 0
+    wscale_ok: bool = False
+    ack_seen: bool = False
+    syn_seen: bool = False
+    fin_seen: bool = False
+    fin_acked: bool = False
+    port: int = 0
+    scan_reset: bool = False
+    rec_start: list = field(default_factory=lambda: [0] * 4)
+    rec_len: list = field(default_factory=lambda: [0] * 4)
+
+
+@dataclass
+class ScanDir:
+    state: int = 0
+    gen: int = 0
+    restarted: bool = False
+    blocked: bool = False
+    point: int = 0
+    stream: bytearray = field(default_factory=bytearray)   # scanned payload since the last restart
+    stream_seq: int = None                                  # sequence of stream[0]
+    restarts: int = 0
+    epoch: int = 0                                          # changes at every restart
+
+
+@dataclass
+class Flow:
+    key: tuple
+    bucket: int
+    way: int
+    state: int
+    created: int
+    tcp: list = field(default_factory=lambda: [TcpDir(), TcpDir()])
+    scan: list = field(default_factory=list)
+    reset_bit: bool = False
+
+    @property
+    def flow_id(self):
+        return self.bucket * 4 + self.way
+
+
+# OUTCOMES
+
+@dataclass
+class Alert:
+    kind: int                 # 1 match, 2 restart
+    is_v6: bool = False
+    dir: int = 0
+    port: int = 0
+    action: int = 0
+    overflow: bool = False
+    index: int = 0
+    gen: int = 0
+    rule: int = 0
+    offset: int = 0
+    seq: int = 0
+    sport: int = 0
+    dport: int = 0
+    flow_id: int = 0
+    src: int = 0
+    dst: int = 0
+    optional: bool = False    # past a block point in the same packet
+
+    def fields(self):
+        if self.kind == 2:
+            return (2, self.dir, self.port, self.gen, self.flow_id)
+        return (1, self.is_v6, self.dir, self.port, self.action, self.overflow, self.index,
+                self.gen, self.rule, self.offset, self.seq, self.sport, self.dport,
+                self.flow_id, self.src, self.dst)
+
+
+@dataclass
+class Outcome:
+    action: str               # "forward", "host", "drop"
+    reason: int = RSN_NONE
+    port: int = 0             # egress tuser port
+    alerts: list = field(default_factory=list)
+    segment: object = None
+    flow: object = None
+    direction: tuple = None   # (flow key, dir) of a tracked or untracked segment
+    kind: str = ""            # scan kind
+    tracked: bool = False
+
+    @property
+    def tdest(self):
+        return 1 if self.action == "host" else 0
+
+    @property
+    def tuser(self):
+        return self.port << 5 | self.reason
+
+
+# MODEL
+
+class Model:
+    def __init__(self, config=None, dfa=None):
+        self.config = config or Config()
+        self.dfa = dfa
+        self.flows = {}             # key -> Flow
+        self.buckets = {}           # bucket -> [Flow or None] * 4
+        self.counters = [0] * COUNTERS
+        self.clock = 0
+        self.ooo_table = False
+        self.epochs = 0
+
+    # table and image commands
+    def table_clear(self):
+        self.flows.clear()
+        self.buckets.clear()
+
+    def image_loaded(self, dfa):
+        self.dfa = dfa
+        self.config.generation = (self.config.generation + 1) & 0xFF
+        self.config.start_state = dfa.start
+
+    def reset(self):
+        self.counters = [0] * COUNTERS
+        self.config.generation = 0
+        self.config.start_state = 0
+        self.dfa = None
+
+    def bucket_of(self, key):
+        value = toeplitz(self.config.hash_key, key_bytes(key))
+        return value & ((1 << self.config.bucket_log2) - 1)
+
+    # one frame, in ingress order
+    def process(self, frame, port=0, mac_error=False):
+        self.clock += 1
+        self.counters[CNT_RX] += 1
+        decoded = frames.decode(frame, mac_error=mac_error, ttl_floor=self.config.ttl_floor,
+                                port=port)
+        if decoded.bypass:
+            outcome = Outcome("forward", RSN_NONE, port ^ 1)
+        elif decoded.reason != RSN_NONE:
+            outcome = self._class(decoded.reason, port)
+        else:
+            outcome = self._segment(decoded.segment)
+        outcome.segment = outcome.segment or decoded.segment
+        self._count(outcome)
+        return outcome
+
+    def _class(self, reason, port):
+        if self.config.host(reason):
+            return Outcome("host", reason, port)
+        return Outcome("drop", reason, port)
+
+    def _count(self, outcome):
+        if outcome.action == "forward":
+            self.counters[CNT_TX] += 1
+        elif outcome.action == "host":
+            self.counters[CNT_HOST] += 1
+            self.counters[CNT_HOST_BASE + outcome.reason] += 1
+        else:
+            self.counters[CNT_DROP_BASE + outcome.reason] += 1
+        for alert in outcome.alerts:
+            if not alert.optional:
+                self.counters[CNT_ALERT] += 1
+
+    # FLOW LOOKUP
+
+    def _segment(self, seg):
+        flow = self.flows.get(seg.key)
+        if flow is not None:
+            return self._tcp(seg, flow, "hit")
+        bucket = self.bucket_of(seg.key)
+        ways = self.buckets.setdefault(bucket, [None] * 4)
+        syn = seg.has(TCP_SYN) and not seg.has(TCP_ACK)
+        if not syn and self.config.midstream != MS_PICKUP:
+            return self._class(RSN_MIDSTREAM, seg.port)
+        way = self._allocate(ways)
+        if way is None:
+            if self.config.fail_closed:
+                return self._class(RSN_TABLE_FULL, seg.port)
+            return self._untracked(seg, bucket)
+        victim = ways[way]
+        if victim is not None:
+            del self.flows[victim.key]
+        flow = Flow(key=seg.key, bucket=bucket, way=way, created=self.clock,
+                    state=FS_SYN_ONLY if syn else FS_ESTABLISHED)
+        flow.scan = [self._fresh_scan(), self._fresh_scan()]
+        ways[way] = flow
+        self.flows[seg.key] = flow
+        if syn:
+            return self._tcp(seg, flow, "new")
+        flow.scan[0].restarted = flow.scan[1].restarted = True
+        return self._tcp(seg, flow, "pickup")
+
+    def _allocate(self, ways):
+        free = [index for index, flow in enumerate(ways) if flow is None]
+        syn_only = sorted((flow.created, index) for index, flow in enumerate(ways)
+                          if flow is not None and flow.state == FS_SYN_ONLY)
+        if len(syn_only) >= 2:
+            return syn_only[0][1]
+        if free:
+            return free[0]
+        if syn_only:
+            return syn_only[0][1]
+        return None
+
+    def _fresh_scan(self):
+        self.epochs += 1
+        return ScanDir(state=self.config.start_state, gen=self.config.generation, epoch=self.epochs)
+
+    # TCP RULES
+
+    def _reject(self, seg, reason, flow):
+        outcome = self._class(reason, seg.port)
+        outcome.flow = flow
+        outcome.direction = (seg.key, seg.dir)
+        outcome.tracked = True
+        return outcome
+
+    def _tcp(self, seg, flow, status):
+        d, o = seg.dir, 1 - seg.dir
+        td, to = flow.tcp[d], flow.tcp[o]
+        syn, ack = seg.has(TCP_SYN), seg.has(TCP_ACK)
+        fin, rst = seg.has(TCP_FIN), seg.has(TCP_RST)
+        seq, length = seg.seq, seg.pay_len
+        job_seq = (seq + (1 if syn else 0)) & MASK32
+
+        if status == "pickup":
+            td.nxt, td.syn_seen, td.port = seq, True, seg.port
+
+        # rule 1, closed flow
+        if flow.state == FS_CLOSED:
+            if syn and not ack:
+                flow.tcp = [TcpDir(scan_reset=True), TcpDir(scan_reset=True)]
+                td, to = flow.tcp[d], flow.tcp[o]
+                flow.state = FS_SYN_ONLY
+                flow.reset_bit = False
+            else:
+                return self._reject(seg, RSN_CLOSED, flow)
+
+        # rule 2, RST
+        if rst:
+            honoured = ((td.syn_seen and seq == td.nxt)
+                        or (not td.syn_seen and ack and seg.ack == to.nxt))
+            if honoured:
+                flow.state = FS_CLOSED
+                return self._job(seg, flow, "empty", job_seq)
+            if td.syn_seen and seq_lt(td.nxt, seq) and seq_le(seq, td.wre):
+                return self._reject(seg, RSN_OOO_TABLE, flow)
+            return self._reject(seg, RSN_RST_INEXACT, flow)
+
+        # rule 3, SYN
+        if syn:
+            if not td.syn_seen and not ack and not to.syn_seen:
+                td.syn_seen = True
+                td.nxt = (seq + 1 + length + (1 if fin else 0)) & MASK32
+                td.port = seg.port
+                td.wscale = seg.wscale or 0
+                td.wscale_ok = seg.wscale is not None
+                td.wre = (td.nxt + 65535) & MASK32
+                td.fin_seen = fin
+                return self._job(seg, flow, "inorder" if length else "empty", job_seq)
+            if not td.syn_seen and ack and to.syn_seen:
+                if seg.ack != to.nxt:
+                    return self._reject(seg, RSN_OUT_WINDOW, flow)
+                td.syn_seen = True
+                td.nxt = (seq + 1 + length) & MASK32
+                td.port = seg.port
+                td.wscale = seg.wscale or 0
+                scaling = to.wscale_ok and seg.wscale is not None
+                td.wscale_ok = to.wscale_ok = scaling
+                if not scaling:
+                    td.wscale = to.wscale = 0
+                td.wre = (td.nxt + 65535) & MASK32
+                to.ack_seen = True
+                to.wre = (seg.ack + seg.window) & MASK32
+                self._state(flow)
+                return self._job(seg, flow, "inorder" if length else "empty", job_seq)
+            if td.syn_seen and ((seq + 1) & MASK32) == td.nxt:
+                return self._job(seg, flow, "empty", job_seq)
+            return self._reject(seg, RSN_SYN_EST, flow)
+
+        # rule 4, unsynchronized direction
+        if not td.syn_seen:
+            if flow.state == FS_ESTABLISHED:
+                td.nxt, td.syn_seen, td.port = seq, True, seg.port
+            else:
+                return self._reject(seg, RSN_OUT_WINDOW, flow)
+
+        # rule 5, ACK check
+        if ack and to.syn_seen and not seq_le(seg.ack, to.nxt):
+            return self._reject(seg, RSN_OUT_WINDOW, flow)
+
+        # rule 6, sequence
+        end = (seq + length) & MASK32
+        if seq == td.nxt:
+            if td.ack_seen and not seq_le(end, td.wre):
+                return self._reject(seg, RSN_OUT_WINDOW, flow)
+            td.nxt = (end + (1 if fin else 0)) & MASK32
+            td.fin_seen |= fin
+            if length:
+                for slot in range(4):
+                    if td.rec_len[slot] == 0:
+                        td.rec_start[slot], td.rec_len[slot] = seq, length
+                        break
+            self._ack(seg, flow)
+            return self._job(seg, flow, "inorder" if length else "empty", job_seq)
+        if length == 0 and not fin:
+            if seq_le(seq, td.wre) or not td.ack_seen:
+                self._ack(seg, flow)
+                return self._job(seg, flow, "empty", job_seq)
+            return self._reject(seg, RSN_OUT_WINDOW, flow)
+        if seq_lt(td.nxt, seq) and (not td.ack_seen or seq_le(end, td.wre)):
+            return self._reject(seg, RSN_OOO_TABLE, flow)
+        if seq_lt(seq, td.nxt):
+            return self._reject(seg, RSN_OVERLAP, flow)
+        return self._reject(seg, RSN_OUT_WINDOW, flow)
+
+    def _ack(self, seg, flow):
+        d, o = seg.dir, 1 - seg.dir
+        td, to = flow.tcp[d], flow.tcp[o]
+        if seg.has(TCP_ACK):
+            shift = td.wscale if td.wscale_ok else 0
+            to.wre = (seg.ack + (seg.window << shift)) & MASK32
+            if to.syn_seen:
+                to.ack_seen = True
+            for slot in range(4):
+                if to.rec_len[slot] and seq_le((to.rec_start[slot] + to.rec_len[slot]) & MASK32,
+                                               seg.ack):
+                    to.rec_len[slot] = 0
+            if to.fin_seen and seg.ack == to.nxt:
+                to.fin_acked = True
+        self._state(flow)
+
+    def _state(self, flow):
+        if flow.state == FS_SYN_ONLY and flow.tcp[0].ack_seen and flow.tcp[1].ack_seen:
+            flow.state = FS_ESTABLISHED
+        if flow.tcp[0].fin_acked and flow.tcp[1].fin_acked:
+            flow.state = FS_CLOSED
+
+    # SCAN AND ACTION
+
+    def _untracked(self, seg, bucket):
+        scan = ScanDir(state=self.config.start_state, gen=self.config.generation, restarted=True)
+        outcome = self._scan(seg, scan, kind="restart", flow_id=bucket * 4, direction=0,
+                             job_seq=(seg.seq + (1 if seg.has(TCP_SYN) else 0)) & MASK32)
+        outcome.direction = (seg.key, "untracked")
+        return outcome
+
+    def _job(self, seg, flow, kind, job_seq):
+        d = seg.dir
+        td = flow.tcp[d]
+        scan = flow.scan[d]
+        if td.scan_reset:
+            td.scan_reset = False
+            flow.scan[d] = scan = self._fresh_scan()
+        if not scan.blocked and scan.gen != self.config.generation:
+            self.counters[CNT_RESTART] += 1
+            scan.state, scan.gen, scan.restarted = self.config.start_state, self.config.generation, True
+        outcome = self._scan(seg, scan, kind=kind, flow_id=flow.flow_id, direction=d,
+                             job_seq=job_seq)
+        outcome.flow = flow
+        outcome.tracked = True
+        outcome.direction = (seg.key, d)
+        if flow.reset_bit and outcome.action == "forward":
+            outcome.action, outcome.reason, outcome.port = "drop", RSN_RESET_FLOW, seg.port
+        if outcome.reset:
+            flow.reset_bit = True
+            flow.state = FS_CLOSED
+        return outcome
+
+    def _scan(self, seg, scan, kind, flow_id, direction, job_seq):
+        fin = 1 if seg.has(TCP_FIN) else 0
+        outcome = Outcome("forward", RSN_NONE, seg.port ^ 1, kind=kind)
+        outcome.reset = False
+        outcome.epoch = None
+        restarted = scan.restarted
+        scan.restarted = False
+        if restarted and kind != "restart":
+            outcome.alerts.append(Alert(kind=2, dir=direction, port=seg.port,
+                                        gen=self.config.generation, flow_id=flow_id))
+            scan.stream = bytearray()
+            scan.stream_seq = job_seq
+            scan.restarts += 1
+            self.epochs += 1
+            scan.epoch = self.epochs
+        if scan.stream_seq is None:
+            scan.stream_seq = job_seq
+        outcome.epoch = scan.epoch
+
+        if scan.blocked:
+            if seq_lt(scan.point, (job_seq + seg.pay_len + fin) & MASK32):
+                outcome.action, outcome.reason, outcome.port = "drop", RSN_BLOCKED, seg.port
+            return outcome
+        if kind == "empty" or seg.pay_len == 0:
+            return outcome
+
+        state, matches = self.dfa.scan(scan.state, seg.payload)
+        if kind == "restart":
+            outcome.scanned = (bytes(seg.payload), job_seq)
+        else:
+            scan.state = state
+            scan.stream += seg.payload
+        strongest = None
+        block_offset = None
+        for count, (offset, rule, action) in enumerate(matches):
+            if count < 4:
+                optional = block_offset is not None and offset > block_offset
+                outcome.alerts.append(Alert(
+                    kind=1, is_v6=seg.is_v6, dir=direction, port=seg.port, action=action,
+                    overflow=len(matches) > 4, index=count, gen=self.config.generation,
+                    rule=rule, offset=offset, seq=job_seq, sport=seg.sport, dport=seg.dport,
+                    flow_id=flow_id, src=seg.src, dst=seg.dst, optional=optional))
+            if block_offset is None and action in (RA_BLOCK, RA_RESET):
+                block_offset = offset
+            strongest = action if strongest is None else max(strongest, action)
+        outcome.matches = matches
+        if strongest is not None and strongest >= RA_DROP:
+            outcome.action, outcome.reason, outcome.port = "drop", RSN_RULE, seg.port
+        if block_offset is not None and kind != "restart":
+            scan.blocked = True
+            scan.point = (job_seq + block_offset) & MASK32
+            outcome.reset = strongest == RA_RESET
+        return outcome

@@ -1,0 +1,389 @@
+import os
+import random
+
+import cocotb
+from cocotb.clock import Clock
+from cocotb.triggers import ClockCycles, RisingEdge
+from cocotbext.axi import (AxiLiteBus, AxiLiteMaster, AxiStreamBus, AxiStreamFrame,
+                           AxiStreamSink, AxiStreamSource)
+from pyuvm import (uvm_analysis_port, uvm_component, uvm_driver, uvm_env, uvm_sequence,
+                   uvm_sequence_item, uvm_sequencer, uvm_test)
+
+from model import dfa as dfa_model
+from model import frames, ndp
+from . import regs
+from .dram import Dram, set_pauses
+from .scoreboard import Scoreboard
+
+CLOCK_PS = 2500
+SMALL = os.environ.get("NDP_BUILD", "large") == "small"
+CELLS = 512 if SMALL else 2048
+ENGINES = 4 if SMALL else 20
+MSHRS = 8 if SMALL else 32
+CASES = os.path.join(os.path.dirname(os.path.dirname(os.path.abspath(__file__))), "tests", "cases")
+
+IMAGE_BASE = 0x0010_0000
+BUCKET_BASE = 0x0100_0000
+RECORD_BASE = 0x0200_0000
+
+
+class TestFailure(AssertionError):
+    pass
+
+
+# SEQUENCE ITEMS
+
+class FrameItem(uvm_sequence_item):
+    def __init__(self, name="frame", frame=b"", port=0, mac_error=False):
+        super().__init__(name)
+        self.frame = bytes(frame)
+        self.port = port
+        self.mac_error = mac_error
+        self.outcome = None
+        self.index = None
+        self.sent_cycle = None
+
+    def __str__(self):
+        return f"frame {self.index} port {self.port} {len(self.frame)} bytes"
+
+
+class FrameSequence(uvm_sequence):
+    def __init__(self, name="frames", frames=()):
+        super().__init__(name)
+        self.frames = list(frames)
+
+    async def body(self):
+        for entry in self.frames:
+            frame, port, mac_error = (tuple(entry) + (False,))[:3]
+            item = FrameItem(frame=frame, port=port, mac_error=mac_error)
+            await self.start_item(item)
+            await self.finish_item(item)
+
+
+# COMPONENTS
+
+class IngressDriver(uvm_driver):
+    """Predicts each frame with the model, then sends it on the ingress stream."""
+
+    def build_phase(self):
+        self.expected = uvm_analysis_port("expected", self)
+        self.bench = None
+        self.count = 0
+
+    async def run_phase(self):
+        while True:
+            item = await self.seq_item_port.get_next_item()
+            item.index = self.count
+            self.count += 1
+            item.outcome = self.bench.model.process(item.frame, item.port, item.mac_error)
+            self.expected.write(item)
+            tuser = item.port << 1
+            tuser_list = [tuser] * (len(item.frame) - 1) + [tuser | int(item.mac_error)]
+
+            def sent(frame, item=item):
+                item.sent_cycle = self.bench.cycle
+
+            await self.bench.rx.send(AxiStreamFrame(item.frame, tuser=tuser_list, tx_complete=sent))
+            self.seq_item_port.item_done()
+
+
+class EgressMonitor(uvm_component):
+    def build_phase(self):
+        self.ap = uvm_analysis_port("ap", self)
+        self.bench = None
+
+    async def run_phase(self):
+        while True:
+            frame = await self.bench.tx.recv()
+            tdest = frame.tdest[0] if isinstance(frame.tdest, list) else int(frame.tdest or 0)
+            tuser = frame.tuser[0] if isinstance(frame.tuser, list) else int(frame.tuser or 0)
+            self.bench.last_activity = self.bench.cycle
+            self.ap.write((bytes(frame.tdata), int(tdest), int(tuser), self.bench.cycle))
+
+
+class AlertMonitor(uvm_component):
+    def build_phase(self):
+        self.ap = uvm_analysis_port("ap", self)
+        self.bench = None
+
+    async def run_phase(self):
+        while True:
+            frame = await self.bench.alert.recv()
+            self.bench.last_activity = self.bench.cycle
+            self.ap.write(bytes(frame.tdata))
+
+
+class Bench:
+    """Clock, reset, the AXI models of every port, and register-level helpers."""
+
+    def __init__(self, dut, seed=1):
+        self.dut = dut
+        self.rng = random.Random(seed)
+        self.cycle = 0
+        self.last_activity = 0
+        self.model = ndp.Model(ndp.Config(hash_key=regs.HASH_KEY_DEFAULT))
+        self.rx = AxiStreamSource(AxiStreamBus.from_prefix(dut, "s_axis_rx"), dut.clk, dut.rst_n,
+                                  reset_active_level=False)
+        self.tx = AxiStreamSink(AxiStreamBus.from_prefix(dut, "m_axis_tx"), dut.clk, dut.rst_n,
+                                reset_active_level=False)
+        self.alert = AxiStreamSink(AxiStreamBus.from_prefix(dut, "m_axis_alert"), dut.clk,
+                                   dut.rst_n, reset_active_level=False)
+        self.ctl = AxiLiteMaster(AxiLiteBus.from_prefix(dut, "s_axil"), dut.clk, dut.rst_n,
+                                 reset_active_level=False)
+        self.dram = Dram(dut, dut.clk, dut.rst_n, lambda: self.cycle)
+        for model in (self.rx, self.tx, self.alert, self.ctl.write_if, self.ctl.read_if):
+            model.log.setLevel("WARNING")
+        self.dfa = None
+        self.image = None
+
+    async def _count(self):
+        while True:
+            await RisingEdge(self.dut.clk)
+            self.cycle += 1
+
+    async def start(self):
+        cocotb.start_soon(Clock(self.dut.clk, CLOCK_PS, unit="ps").start())
+        cocotb.start_soon(self._count())
+        await self.reset()
+
+    async def reset(self, cycles=10):
+        self.dut.rst_n.value = 0
+        await ClockCycles(self.dut.clk, cycles)
+        self.dut.rst_n.value = 1
+        await RisingEdge(self.dut.clk)
+
+    # backpressure and gaps
+    def rx_gaps(self, valid_fraction):
+        def pauses():
+            while True:
+                yield self.rng.random() > valid_fraction
+        set_pauses(self.rx, pauses() if valid_fraction < 1 else None)
+
+    def rx_pattern(self, pattern):
+        def pauses():
+            while True:
+                yield from pattern
+        self.rx.set_pause_generator(pauses())
+
+    def sink_backpressure(self, ready_fraction, alert_fraction=None):
+        def pauses(fraction):
+            while True:
+                yield self.rng.random() > fraction
+        for sink, fraction in ((self.tx, ready_fraction),
+                               (self.alert, ready_fraction if alert_fraction is None else alert_fraction)):
+            set_pauses(sink, pauses(fraction) if fraction < 1 else None)
+
+    # registers
+    async def write(self, address, value):
+        await self.ctl.write_dword(address, value & 0xFFFFFFFF)
+
+    async def read(self, address):
+        return await self.ctl.read_dword(address)
+
+    async def write64(self, address, value):
+        await self.write(address, value & 0xFFFFFFFF)
+        await self.write(address + 4, value >> 32)
+
+    async def wait_status_clear(self, mask, limit=200000):
+        start = self.cycle
+        while True:
+            status = await self.read(regs.STATUS)
+            if not status & mask:
+                return status
+            if self.cycle - start > limit:
+                raise TestFailure(f"STATUS {status:#x} still busy ({mask:#x}) after {limit} cycles")
+            await ClockCycles(self.dut.clk, 20)
+
+    async def configure(self, bucket_log2=8, class_host=0, policy=0, ttl_floor=0, quantum=2048):
+        config = self.model.config
+        config.bucket_log2, config.class_host, config.ttl_floor = bucket_log2, class_host, ttl_floor
+        config.fail_closed = bool(policy & 1)
+        config.midstream = policy >> 1 & 3
+        config.quantum = quantum
+        await self.write(regs.BUCKET_LOG2, bucket_log2)
+        await self.write(regs.CLASS_HOST, class_host)
+        await self.write(regs.POLICY, policy)
+        await self.write(regs.TTL_FLOOR, ttl_floor)
+        await self.write(regs.QUANTUM, quantum)
+        await self.write64(regs.BUCKET_BASE, BUCKET_BASE)
+        await self.write64(regs.RECORD_BASE, RECORD_BASE)
+        await self.write64(regs.IMAGE_BASE, IMAGE_BASE)
+        for index in range(10):
+            word = config.hash_key >> (288 - 32 * index) & 0xFFFFFFFF
+            await self.write(regs.HASH_KEY + 4 * index, word)
+
+    async def table_clear(self, dirty=True):
+        # junk in the bucket array first, so a clear that misses a bucket shows up
+        buckets = 1 << self.model.config.bucket_log2
+        if dirty:
+            self.dram.write(BUCKET_BASE, bytes([0xA5]) * (128 * buckets))
+        await self.write(regs.CMD, regs.CMD_CLEAR)
+        await self.wait_status_clear(regs.STATUS_CLEAR_BUSY)
+        self.model.table_clear()
+        leftover = self.dram.read(BUCKET_BASE, 128 * buckets)
+        if any(leftover):
+            raise TestFailure("table clear left a bucket not zero")
+
+    async def load_image(self, rules_file="rules_basic.txt", dfa=None):
+        if dfa is None:
+            rules = dfa_model.load_rules(os.path.join(CASES, rules_file))
+            dfa = dfa_model.build_dfa(rules)
+        self.image = dfa.image()
+        self.dram.write(IMAGE_BASE, self.image)
+        generation = await self.read(regs.GENERATION)
+        await self.write(regs.CMD, regs.CMD_LOAD)
+        status = await self.wait_status_clear(regs.STATUS_LOAD_BUSY)
+        if status & regs.STATUS_LOAD_ERROR or not status & regs.STATUS_IMAGE_VALID:
+            raise TestFailure(f"image load failed, STATUS {status:#x}")
+        loaded = dfa_model.read_image(self.image)
+        loaded.source_rules = dfa.rules
+        self.dfa = loaded
+        self.model.image_loaded(loaded)
+        if await self.read(regs.GENERATION) != (generation + 1) & 0xFF:
+            raise TestFailure("GENERATION did not advance by one")
+        if await self.read(regs.START_STATE) != dfa.start:
+            raise TestFailure("START_STATE differs from the image header")
+        return dfa
+
+    async def enable(self, on=True):
+        await self.write(regs.CTRL, 1 if on else 0)
+
+    async def counters(self):
+        await self.write(regs.CMD, regs.CMD_SNAPSHOT)
+        values = []
+        for index in range(ndp.COUNTERS):
+            low = await self.read(regs.COUNTER + 8 * index)
+            high = await self.read(regs.COUNTER + 8 * index + 4)
+            values.append(high << 32 | low)
+        return values
+
+
+class NdpEnv(uvm_env):
+    def build_phase(self):
+        self.sequencer = uvm_sequencer("sequencer", self)
+        self.driver = IngressDriver("driver", self)
+        self.egress_monitor = EgressMonitor("egress_monitor", self)
+        self.alert_monitor = AlertMonitor("alert_monitor", self)
+        self.scoreboard = Scoreboard("scoreboard", self)
+
+    def connect_phase(self):
+        self.driver.seq_item_port.connect(self.sequencer.seq_item_export)
+        self.driver.expected.connect(self.scoreboard.expected_input.analysis_export)
+        self.egress_monitor.ap.connect(self.scoreboard.egress_input.analysis_export)
+        self.alert_monitor.ap.connect(self.scoreboard.alert_input.analysis_export)
+
+    def attach(self, bench):
+        self.bench = bench
+        for component in (self.driver, self.egress_monitor, self.alert_monitor):
+            component.bench = bench
+
+
+class NdpTest(uvm_test):
+    """Brings the block up, runs body(), drains and checks. Tests override body()."""
+
+    seed = 1
+    watchdog_cycles = 400000
+    rules_file = "rules_basic.txt"
+    bucket_log2 = 8
+    class_host = 0
+    policy = 0
+    ttl_floor = 0
+    rx_valid = 0.9          # share of cycles with ingress tvalid offered
+    tx_ready = 0.8          # share of cycles with egress and alert tready
+    dram_ready = 0.9        # share of cycles each DRAM channel is ready
+
+    def build_phase(self):
+        self.env = NdpEnv("env", self)
+        self.bench = Bench(cocotb.top, seed=self.seed)
+
+    def connect_phase(self):
+        self.env.attach(self.bench)
+
+    async def run_phase(self):
+        self.raise_objection()
+        self.results = {}
+        watchdog = cocotb.start_soon(self.watchdog())
+        await self.bench.start()
+        await self.bring_up()
+        self.bench.rx_gaps(self.rx_valid)
+        self.bench.sink_backpressure(self.tx_ready)
+        self.bench.dram.backpressure(self.dram_ready)
+        await self.body()
+        await self.drain()
+        await self.check()
+        watchdog.cancel()
+        self.drop_objection()
+
+    async def watchdog(self):
+        await ClockCycles(cocotb.top.clk, self.watchdog_cycles)
+        raise TestFailure(f"watchdog: test still running after {self.watchdog_cycles} cycles")
+
+    async def bring_up(self):
+        bench = self.bench
+        if await bench.read(regs.ID) != regs.ID_VALUE:
+            raise TestFailure("ID register")
+        await bench.configure(bucket_log2=self.bucket_log2, class_host=self.class_host,
+                              policy=self.policy, ttl_floor=self.ttl_floor)
+        await bench.table_clear()
+        await bench.load_image(self.rules_file)
+        await bench.enable()
+
+    async def body(self):
+        pass
+
+    async def send(self, frames):
+        """frames: (bytes, port) or (bytes, port, mac_error) tuples, sent in order."""
+        sequence = FrameSequence("frames", frames)
+        await sequence.start(self.env.sequencer)
+
+    async def drain(self, idle_cycles=3000, limit=200000):
+        bench = self.bench
+        start = bench.cycle
+        while True:
+            await ClockCycles(cocotb.top.clk, 100)
+            if bench.rx.idle() and self.env.scoreboard.outstanding() == 0:
+                await ClockCycles(cocotb.top.clk, 200)
+                return
+            if bench.cycle - max(bench.last_activity, start) > idle_cycles and bench.rx.idle():
+                return
+            if bench.cycle - start > limit:
+                return
+
+    async def check(self, counters=True, cells=True):
+        bench = self.bench
+        scoreboard = self.env.scoreboard
+        observed = await bench.counters() if counters else None
+        scoreboard.final_check(bench.model, observed[ndp.CNT_ALERT_LOST] if observed else 0)
+        self.logger.info(bench.dram.summary())
+        scoreboard.tshark_check(os.path.join(os.getcwd(), f"{type(self).__name__}.pcap"))
+        if cells:
+            free = await bench.read(regs.FREE_CELLS) & 0xFFF
+            if free != CELLS:
+                scoreboard.error(f"FREE_CELLS {free} when idle, expected {CELLS}")
+        if counters:
+            self.check_counters(observed)
+        if scoreboard.errors:
+            raise TestFailure(f"{len(scoreboard.errors)} errors, first: {scoreboard.errors[0]}")
+
+    def check_counters(self, observed):
+        expected = self.bench.model.counters
+        names = {ndp.CNT_RX: "rx", ndp.CNT_TX: "tx", ndp.CNT_HOST: "host", ndp.CNT_ALERT: "alerts",
+                 ndp.CNT_ALERT_LOST: "alerts lost", ndp.CNT_RESTART: "restarts",
+                 ndp.CNT_HIT: "hits", ndp.CNT_MISS: "misses"}
+        summary = []
+        for index, value in enumerate(observed):
+            if value or expected[index]:
+                name = names.get(index) or (f"drop {frames.REASON_NAMES.get(index - 8)}" if index < 32
+                                            else f"host {frames.REASON_NAMES.get(index - 32)}")
+                summary.append(f"{name} {value}/{expected[index]}")
+        self.logger.info("counters (block/model): " + ", ".join(summary))
+        self.results["counters"] = observed
+        lost = observed[ndp.CNT_ALERT_LOST]
+        for index in list(names)[:6] + list(range(ndp.CNT_DROP_BASE, ndp.COUNTERS)):
+            if index == ndp.CNT_ALERT and (self.env.scoreboard.optional_alerts or lost):
+                continue
+            if index == ndp.CNT_ALERT_LOST:
+                continue
+            if observed[index] != expected[index]:
+                name = names.get(index) or (f"drop {index - 8}" if index < 32 else f"host {index - 32}")
+                self.env.scoreboard.error(f"counter {index} ({name}) {observed[index]}, expected {expected[index]}")

@@ -1,0 +1,236 @@
+import subprocess
+from collections import Counter, defaultdict, deque
+
+from pyuvm import uvm_component, uvm_subscriber
+
+from model import dfa as dfa_model
+from model import frames, ndp
+
+
+def decode_alert(data):
+    beats = [int.from_bytes(data[16 * index:16 * index + 16], "little")
+             for index in range(len(data) // 16)]
+    first = beats[0]
+    kind = first & 0xF
+    if kind == 2:
+        return ndp.Alert(kind=2, dir=first >> 5 & 1, port=first >> 6 & 7, gen=first >> 16 & 0xFF,
+                         flow_id=first >> 32 & 0xFFFFFFFF)
+    is_v6 = bool(first >> 4 & 1)
+    alert = ndp.Alert(kind=kind, is_v6=is_v6, dir=first >> 5 & 1, port=first >> 6 & 7,
+                      action=first >> 9 & 3, overflow=bool(first >> 11 & 1), index=first >> 12 & 3,
+                      gen=first >> 16 & 0xFF, rule=first >> 24 & 0x3FF, offset=first >> 34 & 0x3FFF)
+    if len(beats) > 1:
+        second = beats[1]
+        alert.seq = second & 0xFFFFFFFF
+        alert.sport = second >> 32 & 0xFFFF
+        alert.dport = second >> 48 & 0xFFFF
+        alert.flow_id = second >> 64 & 0xFFFFFFFF
+    if not is_v6 and len(beats) > 2:
+        alert.src, alert.dst = beats[2] & 0xFFFFFFFF, beats[2] >> 32 & 0xFFFFFFFF
+    elif is_v6 and len(beats) > 3:
+        alert.src, alert.dst = beats[2], beats[3]
+    alert.beats = len(beats)
+    return alert
+
+
+def alert_key(alert):
+    """Alert fields compared with the model; the flow id is compared by bucket."""
+    fields = list(alert.fields())
+    if alert.kind == 2:
+        fields[4] >>= 2
+    else:
+        fields[13] >>= 2
+    return tuple(fields)
+
+
+class _Input(uvm_subscriber):
+    def __init__(self, name, parent, handler):
+        super().__init__(name, parent)
+        self.handler = handler
+
+    def write(self, item):
+        self.handler(item)
+
+
+class Scoreboard(uvm_component):
+    """Egress, alert and stream checks against the model's predictions."""
+
+    def build_phase(self):
+        self.expected_input = _Input("expected", self, self.expect)
+        self.egress_input = _Input("egress", self, self.egress)
+        self.alert_input = _Input("alerts", self, self.alert)
+        self.reference = None
+        self.clear()
+
+    def clear(self):
+        self.pending = defaultdict(deque)          # frame bytes -> outcomes
+        self.order = defaultdict(deque)            # direction -> forwarded frames in order
+        self.expected_alerts = Counter()
+        self.optional_alerts = Counter()
+        self.extra_alerts = []
+        self.errors = []
+        self.egress_frames = []                    # (bytes, tdest, tuser, cycle)
+        self.forwarded = defaultdict(list)         # direction -> [(seq, payload)]
+        self.outcomes = []
+        self.scan_streams = {}
+        self.latencies = []
+        self.alerts_seen = 0
+        self.observed_alerts = []
+
+    def error(self, text):
+        self.logger.error(text)
+        self.errors.append(text)
+
+    # model predictions, in ingress order
+    def expect(self, item):
+        outcome = item.outcome
+        self.outcomes.append(item)
+        if outcome.action != "drop":
+            self.pending[item.frame].append(item)
+            if outcome.action == "forward" and outcome.tracked:
+                self.order[outcome.direction].append(item.frame)
+        for alert in outcome.alerts:
+            bucket = self.optional_alerts if alert.optional else self.expected_alerts
+            bucket[alert_key(alert)] += 1
+
+    def egress(self, observed):
+        frame, tdest, tuser, cycle = observed
+        self.egress_frames.append(observed)
+        queue = self.pending.get(frame)
+        if not queue:
+            self.error(f"unexpected egress frame tdest {tdest} tuser {tuser:#x} ({len(frame)} bytes)")
+            return
+        item = queue.popleft()
+        if not queue:
+            del self.pending[frame]
+        outcome = item.outcome
+        if (tdest, tuser) != (outcome.tdest, outcome.tuser):
+            self.error(f"frame {item.index}: tdest/tuser {tdest}/{tuser:#04x}, expected "
+                       f"{outcome.tdest}/{outcome.tuser:#04x} ({frames.REASON_NAMES[outcome.reason]})")
+        if outcome.action == "forward" and outcome.tracked:
+            order = self.order[outcome.direction]
+            if order and order[0] == frame:
+                order.popleft()
+            else:
+                self.error(f"frame {item.index}: forwarded out of order in its direction")
+                if frame in order:
+                    order.remove(frame)
+        if outcome.action == "forward" and outcome.segment is not None:
+            segment = outcome.segment
+            job_seq = (segment.seq + (1 if segment.has(frames.TCP_SYN) else 0)) & 0xFFFFFFFF
+            self.forwarded[outcome.direction].append(
+                (getattr(outcome, "epoch", None), (job_seq, segment.payload)))
+        if item.sent_cycle is not None:
+            self.latencies.append((item, cycle - item.sent_cycle))
+
+    def alert(self, data):
+        self.alerts_seen += 1
+        alert = decode_alert(data)
+        self.observed_alerts.append(alert)
+        key = alert_key(alert)
+        if self.expected_alerts[key]:
+            self.expected_alerts[key] -= 1
+        elif self.optional_alerts[key]:
+            self.optional_alerts[key] -= 1
+        else:
+            self.extra_alerts.append(alert)
+            self.error(f"unexpected alert {alert}")
+
+    # checks once traffic has drained
+    def outstanding(self):
+        return sum(len(queue) for queue in self.pending.values()) + sum(self.expected_alerts.values())
+
+    def final_check(self, model, alerts_lost=0):
+        for frame, queue in self.pending.items():
+            for item in queue:
+                self.error(f"frame {item.index} never left (expected {item.outcome.action} "
+                           f"{frames.REASON_NAMES[item.outcome.reason]})")
+
+        # alerts dropped for lack of room are counted by the block, not predicted
+        missing = sum(self.expected_alerts.values())
+        if missing and missing <= alerts_lost:
+            self.logger.info(f"{missing} alerts missing, {alerts_lost} counted lost")
+        else:
+            for key, count in self.expected_alerts.items():
+                if count:
+                    self.error(f"missing alert x{count}: {key}")
+        self.check_streams(model)
+        return self.errors
+
+    def check_streams(self, model):
+        """Forwarded bytes must be the bytes the model scanned; re agrees with the DFA."""
+        if model.dfa is None:
+            return
+        rules = getattr(model.dfa, "source_rules", model.dfa.rules)
+        if self.reference is None and rules and rules[0].pattern:
+            self.reference = dfa_model.ReferenceMatcher(rules)
+        for key, flow in model.flows.items():
+            for direction in (0, 1):
+                scan = flow.scan[direction]
+                if scan.stream_seq is None:
+                    continue
+                stream = bytes(scan.stream)
+                for policy in ("first", "last"):
+                    segments = [segment for epoch, segment in self.forwarded.get((key, direction), [])
+                                if epoch == scan.epoch]
+                    rebuilt = self.rebuild(segments, scan.stream_seq, policy)
+                    for offset, byte in rebuilt.items():
+                        if offset >= len(stream) or stream[offset] != byte:
+                            self.error(f"flow {key} dir {direction}: forwarded byte at offset "
+                                       f"{offset} was not scanned ({policy}-wins)")
+                            break
+                if self.reference is not None:
+                    expected = sorted(self.reference.matches(stream))
+                    found = sorted(dfa_model.forward_matches(model.dfa, stream,
+                                                             model.config.start_state))
+                    if expected != found:
+                        self.error(f"flow {key} dir {direction}: DFA and re disagree")
+
+    @staticmethod
+    def rebuild(segments, base, policy):
+        data = {}
+        for seq, payload in segments:
+            start = (seq - base) & 0xFFFFFFFF
+            if start >= 1 << 31:
+                continue
+            for index, byte in enumerate(payload):
+                offset = start + index
+                if policy == "first" and offset in data:
+                    continue
+                data[offset] = byte
+        return data
+
+    # tshark on the egress capture
+    def tshark_check(self, path):
+        from scapy.layers.l2 import Ether
+        from scapy.utils import wrpcap
+        frames_out = [frame for frame, tdest, tuser, cycle in self.egress_frames]
+        if not frames_out:
+            return []
+        wrpcap(path, [Ether(frame) for frame in frames_out])
+        fields = ["frame.number", "ip.src", "ipv6.src", "tcp.srcport", "tcp.dstport", "tcp.seq_raw",
+                  "tcp.len", "ip.checksum.status", "tcp.checksum.status", "tcp.flags"]
+        command = ["tshark", "-r", path, "-o", "tcp.check_checksum:TRUE", "-o",
+                   "ip.check_checksum:TRUE", "-T", "fields", "-E", "separator=|"]
+        for name in fields:
+            command += ["-e", name]
+        result = subprocess.run(command, capture_output=True, text=True, check=True)
+        rows = [line.split("|") for line in result.stdout.splitlines() if line]
+        problems = []
+        for (frame, tdest, tuser, cycle), row in zip(self.egress_frames, rows):
+            decoded = frames.decode(frame)
+            segment = decoded.segment
+            if tdest or segment is None:
+                continue
+            values = dict(zip(fields, row))
+            if values["tcp.checksum.status"] not in ("1", "2", ""):
+                problems.append(f"egress frame {values['frame.number']}: bad TCP checksum by tshark")
+            if values["ip.checksum.status"] not in ("1", "2", ""):
+                problems.append(f"egress frame {values['frame.number']}: bad IP checksum by tshark")
+            if (int(values["tcp.srcport"].split(",")[0]) != segment.sport
+                    or int(values["tcp.seq_raw"].split(",")[0]) != segment.seq
+                    or int(values["tcp.len"].split(",")[0]) != segment.pay_len):
+                problems.append(f"egress frame {values['frame.number']}: tshark and model decode differ")
+        for text in problems:
+            self.error(text)
+        return rows

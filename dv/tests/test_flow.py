@@ -1,0 +1,367 @@
+import random
+
+import pyuvm
+from scapy.layers.inet import IP, TCP
+from scapy.layers.inet6 import IPv6, IPv6ExtHdrFragment
+from scapy.layers.l2 import Dot1Q, Ether
+from scapy.packet import Raw
+
+from model import frames, layout
+from model.frames import RSN_FRAGMENT, RSN_DEEP_HDR, RSN_TTL, RSN_MIDSTREAM
+from tb.env import BUCKET_BASE, RECORD_BASE, NdpTest, TestFailure
+from tb.traffic import Connection, arp_like_frame, pad, udp_frame
+
+
+def conversation(connection, chunks):
+    """Alternate data of the client with ACKs of the server."""
+    frames_out = []
+    for chunk in chunks:
+        frames_out.append((connection.data(0, chunk), connection.port_of(0)))
+        frames_out.append((connection.ack(1), connection.port_of(1)))
+    return frames_out
+
+
+@pyuvm.test()
+class HandshakeAlertCloseTest(NdpTest):
+    async def body(self):
+        for v6 in (False, True):
+            addresses = ("2001:db8::10", "2001:db8::20") if v6 else ("10.2.0.1", "10.2.0.2")
+            connection = Connection(*addresses, 41000, 80, v6=v6)
+            traffic = connection.handshake()
+            traffic += conversation(connection, [b"hello there", b"an attack here", b"bye"])
+            traffic += [(connection.data(1, b"server says GET /ad"), connection.port_of(1))]
+            traffic += connection.close()
+            await self.send(traffic)
+
+
+@pyuvm.test()
+class SignatureThreeSegmentsTest(NdpTest):
+    async def body(self):
+        connection = Connection("10.3.0.1", "10.3.0.2", 41001, 80)
+        await self.send(connection.handshake()
+                        + conversation(connection, [b"xxat", b"ta", b"ckyy"])
+                        + connection.close())
+        model_alerts = sum(len(item.outcome.alerts) for item in self.env.scoreboard.outcomes)
+        if model_alerts != 1:
+            raise TestFailure(f"model predicts {model_alerts} alerts, expected one")
+
+
+@pyuvm.test()
+class SignatureMiddleLastTest(NdpTest):
+    """The middle segment arrives last: the held third one must be scanned after it."""
+
+    async def body(self):
+        connection = Connection("10.3.1.1", "10.3.1.2", 41002, 80)
+        await self.send(connection.handshake())
+        first = connection.data(0, b"xxat")
+        middle = connection.data(0, b"ta")
+        last = connection.data(0, b"ckyy")
+        self.bench.model.ooo_table = False
+        self.held = (first, middle, last)
+        await self.send([(first, 0), (last, 0), (middle, 0)])
+
+    async def check(self):
+        scoreboard = self.env.scoreboard
+        forwarded = [frame for frame, tdest, tuser, cycle in scoreboard.egress_frames if tdest == 0]
+        first, middle, last = self.held
+        missing = [name for name, frame in (("first", first), ("middle", middle), ("last", last))
+                   if frame not in forwarded]
+        if missing:
+            raise TestFailure(f"segments not forwarded after the gap filled: {missing}")
+        if scoreboard.alerts_seen != 1:
+            raise TestFailure(f"{scoreboard.alerts_seen} alerts, expected the one across the three")
+
+
+@pyuvm.test()
+class PaddingAndTotalLengthTest(NdpTest):
+    async def body(self):
+        connection = Connection("10.4.0.1", "10.4.0.2", 41003, 80)
+        traffic = connection.handshake()
+
+        # a signature in the padding must be neither summed nor scanned
+        frame = connection.build(0, "PA", payload=b"clean") + b"attack padding"
+        connection._next(0, 5)
+        traffic.append((frame, 0))
+
+        # total length past the frame is a short frame
+        short = bytearray(connection.build(0, "PA", payload=b"truncated"))
+        short = bytes(short[:-4]) if len(short) > 64 else bytes(short[:54 + 5])
+        traffic.append((short, 0))
+        traffic += conversation(connection, [b"after"])
+        await self.send(traffic)
+        reasons = [item.outcome.reason for item in self.env.scoreboard.outcomes]
+        if frames.RSN_SHORT not in reasons:
+            raise TestFailure("the truncated frame was not classed short by the model")
+
+
+@pyuvm.test()
+class JumboSegmentTest(NdpTest):
+    async def body(self):
+        connection = Connection("10.4.1.1", "10.4.1.2", 41013, 80, v6=False)
+        traffic = connection.handshake()
+        for size in (2900, 4000, 8000, 9216 - 54):
+            payload = bytearray(text_bytes(size))
+            payload[size - 7:] = b"attack!"
+            traffic += conversation(connection, [bytes(payload)])
+        await self.send(traffic)
+
+
+def text_bytes(size):
+    pattern = b"jumbo frames carry a long payload "
+    return (pattern * (size // len(pattern) + 1))[:size]
+
+
+@pyuvm.test()
+class RstOneByteOffTest(NdpTest):
+    async def body(self):
+        connection = Connection("10.5.0.1", "10.5.0.2", 41004, 80)
+        traffic = connection.handshake() + conversation(connection, [b"some data"])
+        traffic.append((connection.rst(0, offset=-1), 0))
+        traffic.append((connection.rst(0, offset=1), 0))
+        traffic += conversation(connection, [b"still open"])
+        traffic.append((connection.rst(0, offset=0), 0))
+        traffic.append((connection.data(0, b"after the reset"), 0))
+        await self.send(traffic)
+        reasons = [frames.REASON_NAMES[item.outcome.reason] for item in self.env.scoreboard.outcomes]
+        if "RST_INEXACT" not in reasons or "CLOSED" not in reasons:
+            raise TestFailure(f"model classes {reasons}")
+
+
+@pyuvm.test()
+class BadFramesTest(NdpTest):
+    ttl_floor = 10
+    class_host = 1 << RSN_FRAGMENT | 1 << RSN_DEEP_HDR | 1 << RSN_TTL
+
+    async def body(self):
+        connection = Connection("10.6.0.1", "10.6.0.2", 41005, 80)
+        traffic = connection.handshake()
+        traffic.append((connection.build(0, "PA", payload=b"bad tcp sum", chksum=0x1234), 0))
+        traffic.append((connection.build(0, "PA", payload=b"bad ip sum", ip_chksum=0x4321), 0))
+        traffic.append((connection.build(0, "PA", payload=b"low ttl", ttl=3), 0))
+        traffic.append((connection.build(0, "PA", payload=b"mac error"), 0, True))
+        traffic.append((udp_frame(2), 2))
+        traffic.append((arp_like_frame(3), 3))
+        three_tags = Ether() / Dot1Q(vlan=1) / Dot1Q(vlan=2) / Dot1Q(vlan=3) / IP() / TCP()
+        traffic.append((pad(bytes(three_tags)), 4))
+        fragment = Ether() / IP(src="10.6.0.1", dst="10.6.0.2", flags="MF") / TCP() / Raw(b"frag")
+        traffic.append((pad(bytes(fragment)), 0))
+        fragment6 = Ether() / IPv6(src="2001:db8::1", dst="2001:db8::2") / IPv6ExtHdrFragment(nh=6) / TCP()
+        traffic.append((pad(bytes(fragment6)), 0))
+        deep6 = (Ether() / IPv6(src="2001:db8::1", dst="2001:db8::2", nh=60)
+                 / Raw(bytes([6, 25]) + bytes(206)) / TCP())
+        traffic.append((pad(bytes(deep6)), 0))
+        huge = connection.build(0, "PA", payload=bytes(9300))
+        traffic.append((huge, 0))
+        vlan = Connection("10.6.1.1", "10.6.1.2", 41006, 80, vlan=100)
+        traffic += vlan.handshake() + conversation(vlan, [b"tagged attack"])
+        traffic += conversation(connection, [b"good again"])
+        await self.send(traffic)
+
+
+@pyuvm.test()
+class MidstreamPickupTest(NdpTest):
+    async def body(self):
+        connection = Connection("10.7.0.1", "10.7.0.2", 41007, 80)
+        connection.handshake()
+        await self.send([(connection.data(0, b"picked up att"), 0), (connection.data(0, b"ack"), 0)])
+
+
+@pyuvm.test()
+class MidstreamDropTest(NdpTest):
+    policy = 1 << 1
+    class_host = 1 << RSN_MIDSTREAM
+
+    async def body(self):
+        connection = Connection("10.7.1.1", "10.7.1.2", 41008, 80)
+        connection.handshake()
+        await self.send([(connection.data(0, b"unknown flow"), 0)])
+
+
+@pyuvm.test()
+class BlockAndResetRuleTest(NdpTest):
+    async def body(self):
+        connection = Connection("10.8.0.1", "10.8.0.2", 41009, 80)
+        traffic = connection.handshake() + conversation(connection, [b"ok", b"xxBLOCKMEyy", b"later"])
+        await self.send(traffic)
+        victim = Connection("10.8.1.1", "10.8.1.2", 41010, 80)
+        await self.send(victim.handshake() + [(victim.data(0, b"KILL\x00"), 0)])
+
+        # later packets wait for the reset verdict, so they meet a closed flow
+        await self.drain()
+        await self.send(conversation(victim, [b"after"]) + [(victim.data(1, b"reverse"), 1)])
+
+
+def flows_in_one_set(model, count, sets, rng, v6=False):
+    """Client/server pairs whose buckets all share one cache set."""
+    chosen = []
+    per_bucket = {}
+    target = None
+    while len(chosen) < count:
+        index = rng.getrandbits(16)
+        client = f"2001:db8::{index:x}" if v6 else f"10.{20 + (index >> 8 & 0x3F)}.{index & 0xFF}.1"
+        connection = Connection(client, "10.99.0.1" if not v6 else "2001:db8:ffff::1",
+                                rng.randrange(1024, 65535), 80, v6=v6, rng=rng)
+        bucket = model.bucket_of(frames.decode(connection.build(0, "S")).segment.key)
+        if target is None:
+            target = bucket % sets
+        if bucket % sets == target and per_bucket.get(bucket, 0) < 3:
+            per_bucket[bucket] = per_bucket.get(bucket, 0) + 1
+            chosen.append(connection)
+    return chosen
+
+
+@pyuvm.test()
+class EvictRefillTest(NdpTest):
+    """Twelve flows on one cache set: every pass misses and refills through DRAM."""
+
+    bucket_log2 = 12
+
+    async def body(self):
+        from tb.env import SMALL
+        sets = 256 if SMALL else 1024
+        rng = random.Random(7)
+        connections = flows_in_one_set(self.bench.model, 12, sets, rng)
+        traffic = []
+        for connection in connections:
+            traffic += connection.handshake()
+        pieces = [b"xxat", b"ta", b"ck and GET", b" /a", b"d and more"]
+        for piece in pieces:
+            for connection in connections:
+                traffic += conversation(connection, [piece])
+        for connection in connections:
+            traffic += connection.close()
+        await self.send(traffic)
+
+    async def check(self):
+        await super().check()
+        self.check_dram()
+
+    def check_dram(self):
+        """Written-back flows: tag and record in DRAM, and alerts name the same flow id."""
+        model = self.bench.model
+        found = 0
+        for key, flow in model.flows.items():
+            blob = self.bench.dram.read(BUCKET_BASE + 128 * flow.bucket, 128)
+            tag_key = layout.key_value(key) & ((1 << layout.TAG_KEY_W) - 1)
+            ways = [way for way in range(4)
+                    if layout.unpack_tag(blob[32 * way:32 * way + 32])["state"] != layout.FS_FREE
+                    and layout.unpack_tag(blob[32 * way:32 * way + 32])["key"] == tag_key]
+            if not ways:
+                continue
+            found += 1
+            flow_id = flow.bucket * 4 + ways[0]
+            record = layout.unpack_record(self.bench.dram.read(RECORD_BASE + 128 * flow_id, 128))
+            if record["key_rest"] != layout.key_value(key) >> layout.TAG_KEY_W:
+                raise TestFailure(f"flow {flow_id}: record key rest differs")
+            for alert in self.env.scoreboard.observed_alerts:
+                ports = {alert.sport, alert.dport}
+                if alert.kind == 1 and ports == {key[2], key[3]} and alert.flow_id != flow_id:
+                    raise TestFailure(f"alert flow id {alert.flow_id}, DRAM way gives {flow_id}")
+        self.logger.info(f"{found} of {len(model.flows)} flows found written back in DRAM")
+        if not found:
+            raise TestFailure("no flow was written back to DRAM")
+
+
+@pyuvm.test()
+class ImageReloadRestartTest(NdpTest):
+    """A second image load restarts every direction at its next packet with a restart alert."""
+
+    async def body(self):
+        connection = Connection("10.9.0.1", "10.9.0.2", 41020, 80)
+        await self.send(connection.handshake() + conversation(connection, [b"before the swap att"]))
+        await self.drain()
+        await self.bench.load_image("rules_wide.txt")
+        await self.send(conversation(connection, [b"ack resumes here", b"user=root&pass"])
+                        + [(connection.data(1, b"lorem then magna"), 1)] + connection.close())
+        restarts = [alert for item in self.env.scoreboard.outcomes for alert in item.outcome.alerts
+                    if alert.kind == 2]
+        if len(restarts) != 2:
+            raise TestFailure(f"model predicts {len(restarts)} restart alerts, expected 2")
+
+
+def flows_in_one_bucket(model, count, rng):
+    chosen = []
+    target = None
+    while len(chosen) < count:
+        index = rng.getrandbits(16)
+        connection = Connection(f"10.{100 + (index >> 8 & 0x3F)}.{index & 0xFF}.7", "10.99.1.1",
+                                rng.randrange(1024, 65535), 443, rng=rng)
+        bucket = model.bucket_of(frames.decode(connection.build(0, "S")).segment.key)
+        if target is None:
+            target = bucket
+        if bucket == target:
+            chosen.append(connection)
+    return chosen
+
+
+@pyuvm.test()
+class TableFullOpenTest(NdpTest):
+    """A fifth flow in a full bucket is untracked and scanned from a flagged restart."""
+
+    async def body(self):
+        connections = flows_in_one_bucket(self.bench.model, 5, random.Random(21))
+        for connection in connections[:4]:
+            await self.send(connection.handshake())
+        await self.drain()
+        extra = connections[4]
+        await self.send(extra.handshake() + conversation(extra, [b"untracked attack"]))
+        reasons = {item.outcome.kind for item in self.env.scoreboard.outcomes}
+        if "restart" not in reasons:
+            raise TestFailure("model did not class the fifth flow untracked")
+
+
+@pyuvm.test()
+class TableFullClosedTest(NdpTest):
+    policy = 1
+
+    async def body(self):
+        connections = flows_in_one_bucket(self.bench.model, 5, random.Random(22))
+        for connection in connections[:4]:
+            await self.send(connection.handshake())
+        await self.drain()
+        extra = connections[4]
+        await self.send(extra.handshake() + conversation(extra, [b"refused"]))
+
+
+@pyuvm.test()
+class SynOnlyEvictionTest(NdpTest):
+    """A third SYN-only flow in a bucket takes the older SYN-only way."""
+
+    async def body(self):
+        connections = flows_in_one_bucket(self.bench.model, 3, random.Random(23))
+        for connection in connections:
+            await self.send([(connection.syn(), 0)])
+            await self.drain()
+        for connection in connections:
+            await self.send([(connection.synack(), 1), (connection.ack(0), 0)]
+                            + conversation(connection, [b"GET /ad"]))
+
+
+@pyuvm.test()
+class TcpClassesTest(NdpTest):
+    """Retransmission, SYN on established, ACK past N, out of window, keepalive, reconnect."""
+
+    class_host = 1 << frames.RSN_OVERLAP
+
+    async def body(self):
+        connection = Connection("10.10.0.1", "10.10.0.2", 41030, 80)
+        traffic = connection.handshake() + conversation(connection, [b"first", b"second"])
+        resend_seq = (connection.seq[0] - 6) & 0xFFFFFFFF
+        traffic.append((connection.build(0, "PA", payload=b"second", seq=resend_seq), 0))
+        traffic.append((connection.build(0, "S", seq=connection.seq[0]), 0))
+        traffic.append((connection.build(0, "PA", payload=b"bad ack",
+                                         ack=(connection.seq[1] + 1000) & 0xFFFFFFFF), 0))
+        traffic.append((connection.build(0, "PA", payload=b"far away",
+                                         seq=(connection.seq[0] + (1 << 30)) & 0xFFFFFFFF), 0))
+        traffic.append((connection.build(0, "A", seq=(connection.seq[0] - 1) & 0xFFFFFFFF), 0))
+        traffic += conversation(connection, [b"third"]) + connection.close()
+        await self.send(traffic)
+        await self.drain()
+
+        # the same tuple again once every packet of the old connection has left
+        connection.seq = [(connection.seq[0] + 100000) & 0xFFFFFFFF, 12345]
+        await self.send(connection.handshake() + conversation(connection, [b"new attack"]))
+        reasons = {frames.REASON_NAMES[item.outcome.reason] for item in self.env.scoreboard.outcomes}
+        expected = {"OVERLAP", "SYN_EST", "OUT_WINDOW"}
+        if not expected <= reasons:
+            raise TestFailure(f"model classes {sorted(reasons)}")

@@ -1,0 +1,244 @@
+import random
+
+import cocotb
+import pyuvm
+from cocotb.triggers import ClockCycles, RisingEdge
+
+from model import ndp
+from tb import regs
+from tb.env import SMALL, NdpTest, TestFailure
+from tb.traffic import Connection, udp_frame, v4_address, v6_address
+
+WORDS = (b"lorem ipsum dolor sit amet consectetur adipiscing elit sed do eiusmod tempor "
+         b"incididunt ut labore et dolore magna aliqua enim ad minim veniam nostrud").split()
+SIGNATURES = (b"attack", b"GET /ad", b"foobaz", b"barbaz", b"evil42x", b"BLOCKME")
+
+
+def text(rng, size):
+    out = bytearray()
+    while len(out) < size:
+        out += rng.choice(WORDS) + b" "
+    return bytes(out[:size])
+
+
+class Traffic:
+    """Random interleaved traffic of many connections; each keeps its own order."""
+
+    def __init__(self, rng, flows, v6_share=0.3, signature_share=0.2, max_payload=1400,
+                 bad_share=0.02, bypass_share=0.02, block=True):
+        self.rng = rng
+        self.max_payload = max_payload
+        self.signature_share = signature_share
+        self.bad_share = bad_share
+        self.bypass_share = bypass_share
+        self.signatures = SIGNATURES if block else SIGNATURES[:-1]
+        self.connections = []
+        for index in range(flows):
+            v6 = rng.random() < v6_share
+            client = v6_address(index + 1) if v6 else v4_address(index + 1, (10, 50, 0, 0))
+            server = v6_address(0x10000 + index) if v6 else v4_address(index + 1, (10, 60, 0, 0))
+            pair = rng.randrange(4) * 2
+            self.connections.append(Connection(client, server, rng.randrange(1024, 65535),
+                                               rng.choice((80, 443, 8080)), ingress=(pair, pair + 1),
+                                               v6=v6, rng=rng))
+
+    def script(self, connection, segments):
+        rng = self.rng
+        steps = [lambda: [(connection.syn(), connection.port_of(0))],
+                 lambda: [(connection.synack(), connection.port_of(1))],
+                 lambda: [(connection.ack(0), connection.port_of(0))]]
+        for _ in range(segments):
+            end = 0 if rng.random() < 0.7 else 1
+            steps.append(lambda end=end: self.segment(connection, end))
+        steps.append(lambda: [(connection.fin(0), connection.port_of(0))])
+        steps.append(lambda: [(connection.fin(1), connection.port_of(1))])
+        steps.append(lambda: [(connection.ack(0), connection.port_of(0))])
+        return steps
+
+    def segment(self, connection, end):
+        rng = self.rng
+        size = rng.choice((0, rng.randrange(1, 64), rng.randrange(64, self.max_payload + 1)))
+        payload = bytearray(text(rng, size))
+        if size > 8 and rng.random() < self.signature_share:
+            signature = rng.choice(self.signatures)
+            position = rng.randrange(0, max(1, size - len(signature) // 2))
+            payload[position:position + len(signature)] = signature
+            payload = payload[:max(size, position + len(signature))]
+        out = []
+        if rng.random() < self.bad_share:
+            out.append((connection.build(end, "PA", payload=bytes(payload) or b"x", chksum=0xDEAD),
+                        connection.port_of(end)))
+        if rng.random() < self.bypass_share:
+            out.append((udp_frame(connection.port_of(end), text(rng, rng.randrange(1, 200))),
+                        connection.port_of(end)))
+        if payload:
+            out.append((connection.data(end, bytes(payload)), connection.port_of(end)))
+        out.append((connection.ack(1 - end), connection.port_of(1 - end)))
+        return out
+
+    def frames(self, segments_per_flow):
+        scripts = [self.script(connection, self.rng.randrange(1, 2 * segments_per_flow))
+                   for connection in self.connections]
+        out = []
+        while scripts:
+            script = self.rng.choice(scripts)
+            out += script.pop(0)()
+            if not script:
+                scripts.remove(script)
+        return out
+
+
+@pyuvm.test()
+class RandomMixedTest(NdpTest):
+    seed = 11
+    watchdog_cycles = 1500000
+
+    async def body(self):
+        traffic = Traffic(random.Random(self.seed), 24 if SMALL else 64)
+        await self.send(traffic.frames(8))
+
+
+@pyuvm.test()
+class RandomV6Test(NdpTest):
+    seed = 21
+    watchdog_cycles = 1500000
+    rules_file = "rules_wide.txt"
+
+    async def body(self):
+        traffic = Traffic(random.Random(self.seed), 16 if SMALL else 48, v6_share=0.8,
+                          signature_share=0.4, max_payload=2000)
+        await self.send(traffic.frames(6))
+
+
+@pyuvm.test()
+class BackpressureTest(NdpTest):
+    seed = 12
+    rules_file = "rules_wide.txt"
+    watchdog_cycles = 1500000
+
+    async def body(self):
+        bench = self.bench
+        bench.rx_gaps(0.6)
+        bench.sink_backpressure(0.4, alert_fraction=0.5)
+        bench.dram.backpressure(0.6)
+        traffic = Traffic(random.Random(self.seed), 16 if SMALL else 32)
+        await self.send(traffic.frames(6))
+
+
+@pyuvm.test()
+class ResetMidTrafficTest(NdpTest):
+    seed = 13
+    watchdog_cycles = 1500000
+
+    async def body(self):
+        bench = self.bench
+        dut = cocotb.top
+        bench.dram.backpressure(0.7)
+        bench.sink_backpressure(0.5)
+        traffic = Traffic(random.Random(self.seed), 32)
+        await self.send(traffic.frames(6))
+        await ClockCycles(dut.clk, 1500)
+
+        # reset with every AXI model reset by the same rst_n
+        dut.rst_n.value = 0
+        await ClockCycles(dut.clk, 2)
+        bench.rx.clear()
+        bench.tx.clear()
+        bench.alert.clear()
+        self.env.scoreboard.clear()
+        config = bench.model.config
+        bench.model = ndp.Model(ndp.Config(hash_key=config.hash_key))
+        await ClockCycles(dut.clk, 8)
+        read = cocotb.start_soon(bench.read(regs.ID))
+        await RisingEdge(dut.clk)
+        dut.rst_n.value = 1
+        if await read != regs.ID_VALUE:
+            raise TestFailure("ID read in the first cycle after reset")
+        if await bench.read(regs.STATUS) & regs.STATUS_IMAGE_VALID:
+            raise TestFailure("image still valid after reset")
+        if await bench.read(regs.CTRL) != 0:
+            raise TestFailure("CTRL not cleared by reset")
+
+        # table clear, image load and checked traffic
+        bench.dram.backpressure(1.0)
+        await self.bring_up()
+        traffic = Traffic(random.Random(self.seed + 1), 16)
+        await self.send(traffic.frames(6))
+
+
+@pyuvm.test()
+class MinSizeLineRateTest(NdpTest):
+    """One-beat frames every 5.4 cycles on cached flows; ingress must never stall."""
+
+    watchdog_cycles = 400000
+    rx_valid = tx_ready = dram_ready = 1.0
+
+    async def body(self):
+        bench = self.bench
+        dut = cocotb.top
+        rng = random.Random(5)
+        connections = [Connection(v4_address(index + 1, (10, 70, 0, 0)),
+                                  v4_address(index + 1, (10, 71, 0, 0)), 2000 + index, 80, rng=rng)
+                       for index in range(16)]
+        for connection in connections:
+            await self.send(connection.handshake())
+        await self.drain()
+
+        frames_out = []
+        for round_index in range(100 if SMALL else 250):
+            for connection in connections:
+                frames_out.append((connection.data(0, text(rng, 6)), 0))
+        # five frames in 27 cycles
+        short_gap = [False] + [True] * 4
+        long_gap = [False] + [True] * 5
+        bench.rx_pattern(short_gap + short_gap + long_gap + short_gap + long_gap)
+        self.stall_cycles = 0
+        stalls = cocotb.start_soon(self.count_stalls(dut))
+        start = bench.cycle
+        await self.send(frames_out)
+        await bench.rx.wait()
+        elapsed = bench.cycle - start
+        stalls.cancel()
+        stalled = self.stall_cycles
+        self.logger.info(f"{len(frames_out)} minimum-size frames in {elapsed} cycles "
+                         f"({elapsed / len(frames_out):.2f} cycles a frame), ingress stall cycles {stalled}")
+        self.results["stall_cycles"] = stalled
+        if stalled:
+            raise TestFailure(f"ingress stalled {stalled} cycles at the minimum-size frame rate")
+
+    async def count_stalls(self, dut):
+        while True:
+            await RisingEdge(dut.clk)
+            if int(dut.s_axis_rx_tvalid.value) and not int(dut.s_axis_rx_tready.value):
+                self.stall_cycles += 1
+
+
+@pyuvm.test()
+class LatencyTest(NdpTest):
+    """An in-order 1,460-byte segment of a cached flow, ingress last beat to egress last beat."""
+
+    rx_valid = tx_ready = dram_ready = 1.0
+
+    async def body(self):
+        connection = Connection("10.80.0.1", "10.80.0.2", 3000, 80)
+        await self.send(connection.handshake() + [(connection.data(0, text(random.Random(3), 100)), 0)])
+        await self.drain()
+        last_out = []
+        for _ in range(3):
+            self.env.scoreboard.latencies.clear()
+            await self.send([(connection.data(0, text(random.Random(4), 1460)), 0)])
+            await self.drain()
+            last_out += [latency for item, latency in self.env.scoreboard.latencies]
+
+        # The source reports its last beat one cycle before the block takes it, and the
+        # egress side is free of backpressure, so the first beat left beats - 1 cycles
+        # before the last.
+        beats = (1460 + 54 + 63) // 64
+        last_out = [latency - 1 for latency in last_out]
+        first_out = [latency - (beats - 1) for latency in last_out]
+        target = 1460 + 96
+        self.results["latency"] = (first_out, last_out)
+        self.logger.info(f"1,460-byte segment: last beat in to first beat out {first_out}, "
+                         f"to last beat out {last_out} cycles, target {target}")
+        if not first_out or max(first_out) > target:
+            raise TestFailure(f"latency {first_out} cycles over the target {target}")
