@@ -1,0 +1,123 @@
+Test plan
+=========
+
+The block is verified at two levels. Top-level tests drive the flat ports of
+``ndp_top`` with cocotbext-axi models (ingress source, egress and alert sinks,
+control master, DRAM with about 40 cycles of latency and random
+backpressure) and compare what leaves against one transaction-level Python
+model written from the specification. The two hardest units, ndp_flow and
+ndp_scan, have their own testbenches with models of their neighbours. Every
+test runs in both builds, on fixed seeds, from random initial state, with the
+bound checkers' assertions on. ``python3 dv/run.py --all`` runs them all and
+``dv/tests/known_failures.txt`` lists the tests that are expected to fail,
+each with its reason.
+
+Top-level tests
+---------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - what it shows
+   * - ``test_startup.StartupTest``
+     - register access in the first cycle after reset, table clear, image
+       load, enable
+   * - ``test_startup.BadImageTest``
+     - a bad image header sets the load error and writes no table
+   * - ``test_startup.EnableMidFrameTest``
+     - enable cleared and set in mid-frame acts at frame boundaries (L2)
+   * - ``test_flow.HandshakeAlertCloseTest``
+     - handshake, data, a match alert, close
+   * - ``test_flow.SignatureThreeSegmentsTest``
+     - a signature split over three in-order segments
+   * - ``test_flow.SignatureMiddleLastTest``
+     - the same with the middle segment last (needs the out-of-order table)
+   * - ``test_flow.PaddingAndTotalLengthTest``
+     - padding after the IP total length, and a total length past the frame
+   * - ``test_flow.JumboSegmentTest``
+     - in-order segments of several kilobytes
+   * - ``test_flow.RstOneByteOffTest``
+     - an RST one byte off N is dropped, the exact one closes the flow
+   * - ``test_flow.BadFramesTest``
+     - MAC error, short frames, checksums, TTL floor, fragments, non-IP and
+       non-TCP bypass
+   * - ``test_flow.MidstreamPickupTest``, ``MidstreamDropTest``
+     - the midstream policies
+   * - ``test_flow.BlockAndResetRuleTest``
+     - block and reset rule actions and the later packets of the flow
+   * - ``test_flow.EvictRefillTest``
+     - flows evicted to DRAM and refilled with their state (misses)
+   * - ``test_flow.ImageReloadRestartTest``
+     - a second image load restarts stored directions with a restart alert
+   * - ``test_flow.TableFullOpenTest``, ``TableFullClosedTest``
+     - the table-full policies
+   * - ``test_flow.SynOnlyEvictionTest``
+     - the limit of SYN-only ways in a bucket
+   * - ``test_flow.TcpClassesTest``
+     - the TCP classes of the specification
+   * - ``test_traffic.RandomMixedTest``, ``RandomV6Test``
+     - random traffic of many flows, IPv4 and IPv6, against the model and
+       Python's re on the streams rebuilt from egress
+   * - ``test_traffic.BackpressureTest``
+     - random backpressure on every port
+   * - ``test_traffic.ResetMidTrafficTest``
+     - reset with bursts open on every port, the AXI models reset with it,
+       then table clear, image load and traffic (L2)
+   * - ``test_traffic.MinSizeLineRateTest``
+     - minimum-size frames every 5.4 cycles with the lookup never stalling
+       (B2)
+   * - ``test_traffic.LatencyTest``
+     - an in-order cached 1,460-byte segment within payload + 96 cycles
+
+Unit tests
+----------
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - what it shows
+   * - ``dv/unit/flow``
+     - hits, misses, new flows, pickups, table full, table clear, write-backs
+       and refills, pin and cell conservation, per-flow order through a miss,
+       fill notices; the protocol-model counterexamples as directed tests
+       (SYN takeover of a cached way, write-back racing a bucket read, replay
+       order, reset command against a pin release, full park store, double
+       eviction, IPv6 key-rest collisions)
+   * - ``dv/unit/scan``
+     - the DFA loop byte by byte across packets against a Python DFA, match
+       lists and actions, CRC-32C records, blocked directions, generation
+       restarts, several engines with backpressure, and the order of done,
+       verdict and release
+   * - ``dv/unit/layout``
+     - the bucket tag and flow record packed and unpacked at every field's
+       limits (B3)
+
+Planned tests
+-------------
+
+These cases need parts that are not built yet (see the known issues). Each
+is written against the rule already in the specification.
+
+* Ten segments in flight, the first lost, fast retransmit verified; request
+  and response with pure ACKs; a retransmission of an unrecorded segment
+  (R2).
+* 146,000 bytes in flight with the first segment lost; its record must
+  survive until acknowledged and its resend verify (P1).
+* A coalesced retransmission whose second record differs; a forged-CRC
+  retransmission that changes the boundary state (L1).
+* Held segments under a miss storm in their set (R1), a set fully pinned by
+  held segments with at most three ways pinned (L4, P2), D1 late, D2 held,
+  then an RST at the end of D2 at several delays (R4), a closed flow's held
+  segments freed (C4).
+* A reset rule hit while the reverse direction has queued segments, both
+  RSTs checked by tshark (R3); the RST after a retransmission and after a
+  refill (P4, C2, C3).
+* A swap in mid-packet, in mid-retransmission and with unacknowledged
+  records (L3); the swap pause at line rate with cached IMIX and with 30%
+  random SYNs (B1, C1); restart alerts counted (B4).
+* The 50 Gb/s IMIX target with 32 backlogged flows, with per-engine load and
+  queue depth (B5).
+* Reconnection on a closed tuple after a FIN close and after a reset (L6,
+  P3, C5).
