@@ -923,6 +923,27 @@ per packet to each per-entry array are:
        pipeline
      - one-read-one-write, eight directions a word
 
+Rules for parts not built yet
+-----------------------------
+
+These rules are settled so that the parts listed in the known issues are
+built to them.
+
+* Held segments. A data, FIN or RST segment with N < seq inside the window
+  is held in the out-of-order table with its pin. Held segments may pin at
+  most three ways of a cache set; a segment that would pin the fourth is
+  dropped with ``OOO_TABLE``. When a flow closes, its held segments are freed
+  and their pins released.
+* RSTs. A reset verdict copies, when it is decided, each direction's end of
+  the last forwarded segment (with its valid bit), the offending segment's
+  sequence and ACK and the return port into the reset request, so a refill
+  of the entry cannot change them. The RST to the receiver carries the
+  offending direction's end when valid, else the offending segment's
+  sequence. The RST to the sender carries the reverse direction's end when
+  valid, else the offending segment's ACK.
+* Table swap. The loader stages at least 640 rows before it pauses the
+  engines, because a miss reads four beats (two of bucket, two of record).
+
 Limits
 ------
 
