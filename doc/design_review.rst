@@ -26,8 +26,9 @@ known issues, and the test is in the test plan.
      - critical
      - A held segment keeps its pin from lookup through hold, re-entry and
        verdict.
-     - Pin-conservation assertion in the ndp_flow checker; held segments not
-       built yet (test plan: hold under a miss storm in the set).
+     - ``a_pin_underflow`` in the ndp_flow checker, the flow-pipeline
+       Murphi model (holds kept through re-entry), unit test
+       ``test_park_full_held``; held segments not built yet (test plan).
    * - R2
      - Records kept the newest four segments, so with ten in flight and the
        first lost, its fast retransmit had no record and the flow stalled.
@@ -60,8 +61,9 @@ known issues, and the test is in the test plan.
        between and the new flow's count wrapped.
      - major
      - Cells leave the entry's count in the same release as the pin.
-     - ``pin_rel`` carries both; cell-count assertion in the ndp_flow
-       checker.
+     - ``pin_rel`` carries both; ``a_cells_underflow`` and
+       ``a_tcp_before_pin`` in the ndp_flow checker; unit tests check pin and
+       cell conservation.
    * - L1
      - A segment forwarded but never delivered was "retransmitted" with other
        bytes of the same CRC-32C and verified.
@@ -76,8 +78,9 @@ known issues, and the test is in the test plan.
      - critical
      - ``rst_n`` is the ARESETn of every AXI interface; enable acts at frame
        boundaries.
-     - Top-level test of reset in mid-traffic with the AXI models reset with
-       it, then table clear, image load and traffic.
+     - ``test_traffic.ResetMidTrafficTest``, ``test_startup.StartupTest``
+       (access in the first cycle after reset),
+       ``test_startup.EnableMidFrameTest``.
    * - L3
      - Records written before a table swap kept old-table states and were
        rescanned in the new table.
@@ -92,7 +95,9 @@ known issues, and the test is in the test plan.
        waited for a victim in that set.
      - major
      - A packet whose flow hits never waits on an MSHR.
-     - Flow-pipeline Murphi model (deadlock check); ndp_flow unit test.
+     - Flow-pipeline Murphi model (deadlock check); unit tests
+       ``test_park_full_held`` and ``test_replay_order``; the full set of held
+       segments waits for the out-of-order table.
    * - L5
      - A fail-open flow that becomes tracked can overtake its own untracked
        packets.
@@ -104,7 +109,7 @@ known issues, and the test is in the test plan.
        timeout.
      - minor
      - A SYN on a closed flow starts a new connection.
-     - Rule 1 of the TCP classes.
+     - Rule 1 of the TCP classes; ``test_flow.ReconnectTest`` (test plan).
    * - B1
      - A swap's 4,096 row reads share the read channel with misses, so the
        pause passes 4,300 cycles.
@@ -118,13 +123,14 @@ known issues, and the test is in the test plan.
      - major
      - The access count of every per-entry array is in the specification;
        counts sit in flops, queue head, tail and count in separate arrays.
-     - Access budget table of the specification; minimum-size line-rate
-       top-level test.
+     - Access budget table of the specification;
+       ``test_traffic.MinSizeLineRateTest`` (no ingress stall over 4,000
+       frames).
    * - B3
      - The record could not hold the fields the plan required.
      - major
      - The tag and record are laid out bit by bit in the specification.
-     - Layout unit test packing both at every field's limits.
+     - ``dv/unit/layout`` packs and unpacks both at every field's limits.
    * - B4
      - After a swap hundreds of restart alerts of four beats each could not
        drain.
@@ -146,8 +152,8 @@ known issues, and the test is in the test plan.
      - Bucket tags grow to 32 bytes (two-beat buckets) and carry key[236:0];
        the record keeps only key[287:237], which frees room for absolute
        32-bit record starts. A record leaves only when acknowledged.
-     - Record layout in the specification and the layout unit test;
-       retransmission test not built yet.
+     - Record layout in the specification and ``dv/unit/layout``; the
+       retransmission test waits for retransmission verification.
    * - P2
      - Four flows with held segments pin every way of a set; random SYNs
        mapping to it take all MSHRs, misses park, the store fills and hits
