@@ -12,7 +12,7 @@ include tools/tools.mk
 
 all: ci
 
-ci: lint test elab
+ci: lint test elab mutants
 
 # LINT
 # Verilator -Wall and slang on each shipped build, design and checkers.

@@ -735,8 +735,12 @@ reset-flow command.
 Registers
 ---------
 
-Registers are 32 bits at byte offsets. Reserved bits read 0. Unmapped
-addresses read 0 and ignore writes; every access gets an OKAY response.
+Registers are 32 bits at byte offsets. Reserved bits read 0. Unmapped and
+unaligned addresses read 0 and ignore writes, and every access gets an OKAY
+response. AW and W may arrive in either order. The low six bits of
+``IMAGE_BASE`` are ignored (images are beat aligned). ``STATUS.image_valid``
+clears at the first table write of a load and is set again when the load is
+done.
 
 .. list-table::
    :header-rows: 1

@@ -126,6 +126,10 @@ def run_modules(runner, modules, top, build_kind, build_dir, test_dir, testcases
                             log_file=str(test_dir / f"{label}.log"))
             except Exception as error:
                 print(f"{label}: simulator run failed: {error}")
+            log = test_dir / f"{label}.log"
+            if log.exists():
+                for figure in re.findall(r"latency: \d+ cycles", log.read_text(errors="replace")):
+                    print(f"{build_kind}:{label} {figure}")
             found = parse_results(results_xml, module)
             results += found or [(label, False)]
     return results
@@ -167,7 +171,7 @@ def run_top(runner_factory, build_kind, selection, seed, filelist):
                        seed, [str(DV), str(TESTS)])
 
 
-def run_unit(runner_factory, name, build_kind, seed):
+def run_unit(runner_factory, name, build_kind, seed, selection=None):
     """A unit folder holds files.f (design and wrapper, first line '// top: NAME') and test_*.py."""
     folder = UNITS / name
     listing = folder / "files.f"
@@ -185,8 +189,10 @@ def run_unit(runner_factory, name, build_kind, seed):
     runner = runner_factory()
     if not build(runner, name, build_kind, sources, includes, top, build_dir, defines):
         return None
-    modules = sorted(path.stem for path in folder.glob("test_*.py"))
-    return run_modules(runner, modules, top, build_kind, build_dir, build_dir, {}, seed,
+    modules, testcases = top_modules(selection)
+    if not selection:
+        modules = sorted(path.stem for path in folder.glob("test_*.py"))
+    return run_modules(runner, modules, top, build_kind, build_dir, build_dir, testcases, seed,
                        [str(DV), str(folder), str(UNITS)])
 
 
@@ -222,7 +228,8 @@ def main():
         if scope == "top":
             outcome = run_top(runner_factory, build_kind, args.test, args.seed, args.filelist)
         else:
-            outcome = run_unit(runner_factory, unit, build_kind, args.seed)
+            outcome = run_unit(runner_factory, unit, build_kind, args.seed,
+                               None if args.all else args.test)
         if outcome is None:
             build_failed = True
             continue

@@ -1,5 +1,7 @@
 import argparse
+import concurrent.futures
 import csv
+import os
 import pathlib
 import shutil
 import subprocess
@@ -21,10 +23,13 @@ def ci_units():
 
 
 def test_command(test):
-    scope, name = test.split(":", 1)
+    # unit:NAME[:MODULE.TEST] or top:MODULE[.TEST]
+    scope, _, rest = test.partition(":")
     if scope == "unit":
-        return [sys.executable, "dv/run.py", "--unit", name, "--build", "small"]
-    return [sys.executable, "dv/run.py", "--build", "small", "--test", name]
+        name, _, selection = rest.partition(":")
+        command = [sys.executable, "dv/run.py", "--unit", name, "--build", "small"]
+        return command + (["--test", selection] if selection else [])
+    return [sys.executable, "dv/run.py", "--build", "small", "--test", rest]
 
 
 def run_one(row):
@@ -71,13 +76,14 @@ def main():
 
     killed = 0
     failed = 0
-    for row in chosen:
-        outcome = run_one(row)
-        print(f"{row['id']} {row['unit']} {row['file']}:{row['line']} {outcome}")
-        if outcome == "killed":
-            killed += 1
-        else:
-            failed += 1
+    workers = max(1, min(4, (os.cpu_count() or 2) // 2))
+    with concurrent.futures.ThreadPoolExecutor(max_workers=workers) as pool:
+        for row, outcome in zip(chosen, pool.map(run_one, chosen)):
+            print(f"{row['id']} {row['unit']} {row['file']}:{row['line']} {outcome}", flush=True)
+            if outcome == "killed":
+                killed += 1
+            else:
+                failed += 1
     print(f"{killed} passed, {failed} failed")
     return 1 if failed else 0
 

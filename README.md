@@ -1,0 +1,105 @@
+# Nairn-DPI
+
+Nairn-DPI is a stateful inline TCP content-inspection engine in
+SystemVerilog. It takes Ethernet frames on a 512-bit AXI4-Stream, tracks up
+to one million bidirectional TCP flows in a DRAM flow table behind an
+on-chip write-back context cache, scans every in-order payload byte against
+one 4,096-state signature DFA at one byte per cycle per engine, carrying the
+automaton state across segments, and forwards, drops or sends each frame to
+the host only after its verdict. Alerts leave on a 128-bit stream.
+
+```
+ s_axis_rx ──► ndp_parse ──► ndp_pbuf (cells, free list, packet table) ◄──────────┐
+                  │ TCP descriptor            ▲ beats                ▲ beats     │
+                  ▼                           │                      │           │
+               ndp_flow ◄──► m_axi (DRAM flow table, images)         │           │
+    (hash, cache, MSHRs)                      │                      │           │
+                  │ lookup + TCP part         │                      │           │
+                  ▼                           │                      │           │
+               ndp_tcp ──► ndp_disp ──► ndp_scan (engines, DFA copies)           │
+                  │ drops        │ scan part      │ verdicts                     │
+                  ▼              ▼                ▼                              │
+               ndp_act (decisions, egress streamer, alerts) ────────────────────┘
+                  │                      │
+             m_axis_tx              m_axis_alert          s_axil ──► ndp_regs (registers, image loader)
+```
+
+## Features
+
+- Ethernet with up to two VLAN tags, IPv4 with options, IPv6 with up to four
+  extension headers, TCP options, IPv4 header and TCP checksums at 64 bytes
+  a beat, the IP total length over frame padding, a TTL and hop-limit floor.
+  Non-IP and non-TCP frames are forwarded unchanged; fragments and bad
+  frames go to the host or are dropped by class.
+- A keyed Toeplitz hash of the canonical bidirectional key, a DRAM flow
+  table of four-way buckets with 32-byte tags and 128-byte records, and a
+  four-way write-back context cache with pipelined misses through the MSHR
+  file, in-order replay of waiting packets, write-back of dirty victims and
+  a table-clear command.
+- Per-direction TCP tracking with scaled windows and sequence wrap: the
+  handshake, in-order segments, out-of-window segments and ACKs, RSTs
+  honoured only at N, SYNs on established and closed flows, four
+  retransmission records per direction retired by ACKs, and the 64 KB
+  per-flow cap.
+- Work-conserving dispatch of flow directions to the scan engines with a
+  byte quantum, the scan part stored before the last verdict and the
+  direction released after it.
+- 20 (small: 4) engines scanning one byte a cycle through a 4,096-state DFA
+  held in dual-port table copies, with a class map, accept table and a match
+  list of up to 1,024 rules, CRC-32C of each recorded segment, block points
+  and generation restarts.
+- Rule actions alert, drop, block and reset (the flow is closed and later
+  packets dropped), per-class drop and host counters, match and restart
+  alerts on the alert stream, and the egress streamer with tdest and tuser.
+- AXI4-Lite registers with counter snapshots and interrupts, and the image
+  loader, which reads a DFA image over AXI4 and writes every table copy at
+  once.
+
+Not built yet: holding out-of-order segments, retransmission verification,
+RST generation, the aging sweep and the table swap under traffic
+(`doc/known_issues.rst`).
+
+## Measured results
+
+| figure | value | measured by |
+|---|---|---|
+| minimum-size frames at 50 Gb/s (one every 5.4 cycles) | 0 ingress stall cycles over 4,000 frames | `make test` (`test_traffic.MinSizeLineRateTest`) |
+| in-order cached 1,460-byte segment, last beat in to first beat out | 1,537 cycles (target: payload + 96 = 1,556) | `make test` (`test_traffic.LatencyTest`) |
+| large build at 400 MHz, slow corner, by the synthesis layout estimate | met with 26 ps to spare, 883,178 cells, 2.46 mm2 with 1,789 RAM macros | `make synth` |
+| DFA table loop (ideal clocks, unbuffered) | +624 ps | `make synth` |
+
+Layout, equivalence checking, coverage, formal proofs and the 50 Gb/s IMIX,
+30% random-SYN and table-swap targets have not been run. `syn/README.rst`
+has the synthesis figures per unit.
+
+## Builds
+
+| parameter | large | small |
+|---|---|---|
+| line rate | 50 Gb/s | 10 Gb/s |
+| flows | 1M | 256K |
+| context cache | 4,096 entries | 1,024 entries |
+| misses in flight | 32 | 8 |
+| scan engines / table copies | 20 / 10 | 4 / 2 |
+| packet buffer | 512 KB | 128 KB |
+
+The file lists are `rtl/large.f` and `rtl/small.f` (design) and `rtl/chk.f`
+(bound checkers). The specification is `doc/interface.rst`; the design review
+table is `doc/design_review.rst`; open items are in `doc/known_issues.rst`.
+The tools and their versions are listed in `tools/README.rst`.
+
+## Test
+
+```
+make ci
+```
+
+runs `lint` (Verilator -Wall and slang on both builds), `test` (the unit
+and top-level cocotb tests on Verilator for both builds, `python3 dv/run.py
+--all`), `elab` (synthesis lint of both builds: no latch, loop, undriven or
+multiply driven net) and `mutants` (the rows of `dv/mutants/table.csv` whose
+unit has joined CI, listed in `dv/mutants/ci_units.txt`). `.ci/run` installs
+the packages the tests use and runs it. `make model` runs the Murphi protocol
+models and `make synth` the synthesis of the large build, both outside CI.
+The tests expected to fail are listed with their reasons in
+`dv/tests/known_failures.txt`.
