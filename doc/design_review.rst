@@ -109,7 +109,7 @@ known issues, and the test is in the test plan.
        timeout.
      - minor
      - A SYN on a closed flow starts a new connection.
-     - Rule 1 of the TCP classes; ``test_flow.ReconnectTest`` (test plan).
+     - Rule 1 of the TCP classes; ``test_flow.ReconnectAfterCloseTest``.
    * - B1
      - A swap's 4,096 row reads share the read channel with misses, so the
        pause passes 4,300 cycles.
@@ -169,8 +169,8 @@ known issues, and the test is in the test plan.
      - A SYN on a closed flow is a new connection only when it holds the
        entry's only pin; both directions' first jobs reset their scan parts
        and ndp_act clears its reset bit on that job or on a fill.
-     - Rule 1 of the TCP classes, ``fresh`` jobs; reconnect test in the test
-       plan.
+     - Rule 1 of the TCP classes, ``fresh`` jobs;
+       ``test_flow.ReconnectAfterResetRuleTest``.
    * - P4
      - The RST to the receiver carried the end of a retransmission, or
        nothing after a refill.
@@ -235,7 +235,7 @@ write-back race with two-beat bucket reads held.
        reset bit while older packets of that direction were still queued.
      - minor
      - Only the new connection's SYN job clears the reset bit.
-     - ndp_act rule; reconnect test in the test plan.
+     - ndp_act rule; ``test_flow.ReconnectAfterResetRuleTest``.
    * - C6
      - IPv6 flows of one bucket whose keys differ only in the bits kept in
        the record make a miss read up to ten beats.

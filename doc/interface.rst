@@ -488,8 +488,8 @@ cell count (cells of accepted packets not yet released).
 * The MSHR reads the bucket once every write in flight to that bucket has
   its response, overlays the cached ways (the on-chip copy is
   authoritative), reads the record of a tag match and installs the flow in
-  an unpinned way of the set (invalid first, then SYN-only, then least
-  recently used), writing back a dirty victim. The waiting packets of that
+  an unpinned way of the set (invalid first, then SYN-only, then the way
+  that the set's tree pseudo-LRU names), writing back a dirty victim. The waiting packets of that
   flow then replay in arrival order ahead of any newer packet of the flow.
   A miss to a flow whose record is being written back therefore waits for
   that write and reads the record from DRAM.

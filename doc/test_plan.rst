@@ -56,6 +56,12 @@ Top-level tests
      - the limit of SYN-only ways in a bucket
    * - ``test_flow.TcpClassesTest``
      - the TCP classes of the specification
+   * - ``test_flow.ReconnectAfterCloseTest``
+     - a reconnection on a cached tuple after a FIN close and after an RST
+       starts a fresh scan (L6)
+   * - ``test_flow.ReconnectAfterResetRuleTest``
+     - a reconnection after a reset rule passes and leaves no block point
+       behind (P3, C5)
    * - ``test_traffic.RandomMixedTest``, ``RandomV6Test``
      - random traffic of many flows, IPv4 and IPv6, against the model and
        Python's re on the streams rebuilt from egress
@@ -84,7 +90,8 @@ Unit tests
        fill notices; the protocol-model counterexamples as directed tests
        (SYN takeover of a cached way, write-back racing a bucket read, replay
        order, reset command against a pin release, full park store, double
-       eviction, IPv6 key-rest collisions)
+       eviction, IPv6 key-rest collisions), and the takeover of the oldest
+       DRAM-only SYN-only way
    * - ``dv/unit/scan``
      - the DFA loop byte by byte across packets against a Python DFA, match
        lists and actions, CRC-32C records, blocked directions, generation
@@ -119,5 +126,3 @@ is written against the rule already in the specification.
   random SYNs (B1, C1); restart alerts counted (B4).
 * The 50 Gb/s IMIX target with 32 backlogged flows, with per-engine load and
   queue depth (B5).
-* Reconnection on a closed tuple after a FIN close and after a reset (L6,
-  P3, C5).

@@ -70,6 +70,7 @@ class Config:
     generation: int = 0
     start_state: int = 0
     quantum: int = 2048
+    cache_sets: int = 1024
 
     def host(self, reason):
         if reason in ALWAYS_DROP:
@@ -108,13 +109,13 @@ class ScanDir:
     epoch: int = 0                                          # changes at every restart
 
 
-@dataclass
+@dataclass(eq=False)
 class Flow:
     key: tuple
     bucket: int
     way: int
     state: int
-    created: int
+    last_seen: int
     tcp: list = field(default_factory=lambda: [TcpDir(), TcpDir()])
     scan: list = field(default_factory=list)
     reset_bit: bool = False
@@ -183,15 +184,18 @@ class Model:
         self.dfa = dfa
         self.flows = {}             # key -> Flow
         self.buckets = {}           # bucket -> [Flow or None] * 4
+        self.cache = {}             # set -> cached flows, least recently used first
         self.counters = [0] * COUNTERS
         self.clock = 0
         self.ooo_table = False
         self.epochs = 0
+        self.taken_over = []        # (lost flow, key of the new flow)
 
     # table and image commands
     def table_clear(self):
         self.flows.clear()
         self.buckets.clear()
+        self.cache.clear()
 
     def image_loaded(self, dfa):
         self.dfa = dfa
@@ -203,6 +207,7 @@ class Model:
         self.config.generation = 0
         self.config.start_state = 0
         self.dfa = None
+        self.cache.clear()
 
     def bucket_of(self, key):
         value = toeplitz(self.config.hash_key, key_bytes(key))
@@ -246,7 +251,9 @@ class Model:
     def _segment(self, seg):
         flow = self.flows.get(seg.key)
         if flow is not None:
+            self._touch(flow)
             return self._tcp(seg, flow, "hit")
+        self.counters[CNT_MISS] += 1
         bucket = self.bucket_of(seg.key)
         ways = self.buckets.setdefault(bucket, [None] * 4)
         syn = seg.has(TCP_SYN) and not seg.has(TCP_ACK)
@@ -260,20 +267,24 @@ class Model:
         victim = ways[way]
         if victim is not None:
             del self.flows[victim.key]
-        flow = Flow(key=seg.key, bucket=bucket, way=way, created=self.clock,
+            self.taken_over.append((victim, seg.key))
+        flow = Flow(key=seg.key, bucket=bucket, way=way, last_seen=self.clock,
                     state=FS_SYN_ONLY if syn else FS_ESTABLISHED)
         flow.scan = [self._fresh_scan(), self._fresh_scan()]
         ways[way] = flow
         self.flows[seg.key] = flow
+        self._install(flow)
         if syn:
             return self._tcp(seg, flow, "new")
         flow.scan[0].restarted = flow.scan[1].restarted = True
         return self._tcp(seg, flow, "pickup")
 
     def _allocate(self, ways):
+        # only a SYN-only way held in DRAM alone can be taken over, the oldest first
         free = [index for index, flow in enumerate(ways) if flow is None]
-        syn_only = sorted((flow.created, index) for index, flow in enumerate(ways)
-                          if flow is not None and flow.state == FS_SYN_ONLY)
+        syn_only = sorted((flow.last_seen, index) for index, flow in enumerate(ways)
+                          if flow is not None and flow.state == FS_SYN_ONLY
+                          and not self.cached(flow))
         if len(syn_only) >= 2:
             return syn_only[0][1]
         if free:
@@ -281,6 +292,33 @@ class Model:
         if syn_only:
             return syn_only[0][1]
         return None
+
+    # CONTEXT CACHE
+
+    def _set_of(self, flow):
+        return self.cache.setdefault(flow.bucket % self.config.cache_sets, [])
+
+    def cached(self, flow):
+        return flow in self._set_of(flow)
+
+    def _touch(self, flow):
+        flow.last_seen = self.clock
+        entries = self._set_of(flow)
+        if flow in entries:
+            self.counters[CNT_HIT] += 1
+            entries.remove(flow)
+            entries.append(flow)
+        else:
+            self.counters[CNT_MISS] += 1
+            self._install(flow)
+
+    def _install(self, flow):
+        # pins are not modelled: every way of the set is taken as unpinned
+        entries = self._set_of(flow)
+        if len(entries) == 4:
+            syn_only = [entry for entry in entries if entry.state == FS_SYN_ONLY]
+            entries.remove(syn_only[0] if syn_only else entries[0])
+        entries.append(flow)
 
     def _fresh_scan(self):
         self.epochs += 1

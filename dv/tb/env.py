@@ -19,6 +19,7 @@ CLOCK_PS = 2500
 SMALL = os.environ.get("NDP_BUILD", "large") == "small"
 CELLS = 512 if SMALL else 2048
 ENGINES = 4 if SMALL else 20
+CACHE_SETS = 256 if SMALL else 1024
 MSHRS = 8 if SMALL else 32
 CASES = os.path.join(os.path.dirname(os.path.dirname(os.path.abspath(__file__))), "tests", "cases")
 
@@ -121,7 +122,7 @@ class Bench:
         self.rng = random.Random(seed)
         self.cycle = 0
         self.last_activity = 0
-        self.model = ndp.Model(ndp.Config(hash_key=regs.HASH_KEY_DEFAULT))
+        self.model = ndp.Model(ndp.Config(hash_key=regs.HASH_KEY_DEFAULT, cache_sets=CACHE_SETS))
         self.rx = AxiStreamSource(AxiStreamBus.from_prefix(dut, "s_axis_rx"), dut.clk, dut.rst_n,
                                   reset_active_level=False)
         self.tx = AxiStreamSink(AxiStreamBus.from_prefix(dut, "m_axis_tx"), dut.clk, dut.rst_n,
@@ -142,7 +143,9 @@ class Bench:
             self.cycle += 1
 
     async def start(self):
-        cocotb.start_soon(Clock(self.dut.clk, CLOCK_PS, unit="ps").start())
+        # reset low before the first edge, so no checker samples rst_n at its random initial value
+        self.dut.rst_n.value = 0
+        cocotb.start_soon(Clock(self.dut.clk, CLOCK_PS, unit="ps").start(start_high=False))
         cocotb.start_soon(self._count())
         await self.reset()
 
@@ -338,13 +341,17 @@ class NdpTest(uvm_test):
 
     async def drain(self, idle_cycles=3000, limit=200000):
         bench = self.bench
+        scoreboard = self.env.scoreboard
         start = bench.cycle
         while True:
             await ClockCycles(cocotb.top.clk, 100)
-            if bench.rx.idle() and self.env.scoreboard.outstanding() == 0:
+            if bench.rx.idle() and scoreboard.outstanding() == 0:
                 await ClockCycles(cocotb.top.clk, 200)
                 return
-            if bench.cycle - max(bench.last_activity, start) > idle_cycles and bench.rx.idle():
+
+            # an engine scans one byte a cycle, so a long segment is silent for that long
+            allowance = idle_cycles + scoreboard.pending_bytes()
+            if bench.cycle - max(bench.last_activity, start) > allowance and bench.rx.idle():
                 return
             if bench.cycle - start > limit:
                 return

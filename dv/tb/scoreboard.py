@@ -140,6 +140,9 @@ class Scoreboard(uvm_component):
     def outstanding(self):
         return sum(len(queue) for queue in self.pending.values()) + sum(self.expected_alerts.values())
 
+    def pending_bytes(self):
+        return sum(len(item.frame) for queue in self.pending.values() for item in queue)
+
     def final_check(self, model, alerts_lost=0):
         for frame, queue in self.pending.items():
             for item in queue:

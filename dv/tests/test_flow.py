@@ -1,6 +1,8 @@
 import random
 
+import cocotb
 import pyuvm
+from cocotb.triggers import ClockCycles
 from scapy.layers.inet import IP, TCP
 from scapy.layers.inet6 import IPv6, IPv6ExtHdrFragment
 from scapy.layers.l2 import Dot1Q, Ether
@@ -8,6 +10,7 @@ from scapy.packet import Raw
 
 from model import frames, layout
 from model.frames import RSN_FRAGMENT, RSN_DEEP_HDR, RSN_TTL, RSN_MIDSTREAM
+from tb import regs
 from tb.env import BUCKET_BASE, RECORD_BASE, NdpTest, TestFailure
 from tb.traffic import Connection, arp_like_frame, pad, udp_frame
 
@@ -191,6 +194,74 @@ class BlockAndResetRuleTest(NdpTest):
         await self.send(conversation(victim, [b"after"]) + [(victim.data(1, b"reverse"), 1)])
 
 
+def new_connection_alerts(scoreboard, since):
+    """Match alerts and non-forwarded frames the model predicts from ingress item since on."""
+    items = scoreboard.outcomes[since:]
+    alerts = [alert for item in items for alert in item.outcome.alerts if alert.kind == 1]
+    refused = [frames.REASON_NAMES[item.outcome.reason] for item in items
+               if item.outcome.action != "forward"]
+    return alerts, refused
+
+
+@pyuvm.test()
+class ReconnectAfterCloseTest(NdpTest):
+    """A new SYN on a tuple closed by FINs or by an RST starts a new stream from the start state."""
+
+    async def body(self):
+        rng = random.Random(31)
+        scoreboard = self.env.scoreboard
+        for index, how in enumerate(("fin", "rst")):
+            connection = Connection(f"10.11.{index}.1", f"10.11.{index}.2", 41040 + index, 80)
+            traffic = connection.handshake() + conversation(connection, [b"xxatt"])
+            traffic += [(connection.data(1, b"zzatt"), 1), (connection.ack(0), 0)]
+            if how == "fin":
+                traffic += connection.close()
+            else:
+                traffic.append((connection.rst(0), 0))
+            await self.send(traffic)
+
+            # wait for every old packet, so the SYN holds the entry's only pin
+            await self.drain()
+            since = len(scoreboard.outcomes)
+            connection.seq = [rng.getrandbits(32), rng.getrandbits(32)]
+            await self.send(connection.handshake() + conversation(connection, [b"ack and more"])
+                            + [(connection.data(1, b"ack again"), 1), (connection.ack(0), 0)])
+            alerts, refused = new_connection_alerts(scoreboard, since)
+            if alerts or refused:
+                raise TestFailure(f"after the {how} close the model predicts alerts {alerts} "
+                                  f"and refusals {refused}")
+
+
+@pyuvm.test()
+class ReconnectAfterResetRuleTest(NdpTest):
+    """After a reset rule the reconnecting SYN passes and the stream is scanned afresh."""
+
+    async def body(self):
+        scoreboard = self.env.scoreboard
+        connection = Connection("10.12.0.1", "10.12.0.2", 41050, 80)
+        await self.send(connection.handshake() + conversation(connection, [b"xxatt"])
+                        + [(connection.data(0, b"then KILL\x00 it"), 0)])
+
+        # later packets wait for the reset verdict, so they meet a closed flow
+        await self.drain()
+        await self.send(conversation(connection, [b"dropped as reset"]))
+        await self.drain()
+        reasons = [frames.REASON_NAMES[item.outcome.reason] for item in scoreboard.outcomes]
+        if "RULE" not in reasons or not {"CLOSED", "RESET_FLOW"} & set(reasons):
+            raise TestFailure(f"model classes {reasons}")
+
+        # new sequence numbers past the old block point, so a stale block point would drop them
+        since = len(scoreboard.outcomes)
+        connection.seq = [(connection.seq[0] + 5000) & 0xFFFFFFFF,
+                          (connection.seq[1] + 5000) & 0xFFFFFFFF]
+        await self.send(connection.handshake() + conversation(connection, [b"ack and more"])
+                        + [(connection.data(1, b"reply"), 1), (connection.ack(0), 0)])
+        alerts, refused = new_connection_alerts(scoreboard, since)
+        if alerts or refused:
+            raise TestFailure(f"after the reset rule the model predicts alerts {alerts} "
+                              f"and refusals {refused}")
+
+
 def flows_in_one_set(model, count, sets, rng, v6=False):
     """Client/server pairs whose buckets all share one cache set."""
     chosen = []
@@ -323,18 +394,85 @@ class TableFullClosedTest(NdpTest):
         await self.send(extra.handshake() + conversation(extra, [b"refused"]))
 
 
+def flows_in_set_not_bucket(model, count, bucket, sets, rng):
+    chosen = []
+    while len(chosen) < count:
+        index = rng.getrandbits(16)
+        connection = Connection(f"10.{160 + (index >> 8 & 0x3F)}.{index & 0xFF}.9", "10.99.2.1",
+                                rng.randrange(1024, 65535), 443, rng=rng)
+        other = model.bucket_of(frames.decode(connection.build(0, "S")).segment.key)
+        if other % sets == bucket % sets and other != bucket:
+            chosen.append(connection)
+    return chosen
+
+
 @pyuvm.test()
 class SynOnlyEvictionTest(NdpTest):
-    """A third SYN-only flow in a bucket takes the older SYN-only way."""
+    """A SYN in a full bucket takes the oldest SYN-only way held in DRAM alone."""
+
+    bucket_log2 = 12
+    time_prescale = 15
 
     async def body(self):
-        connections = flows_in_one_bucket(self.bench.model, 3, random.Random(23))
-        for connection in connections:
+        from tb.env import CACHE_SETS
+        model = self.bench.model
+        await self.bench.write(regs.TIME_PRESCALE, self.time_prescale)
+
+        # two SYN-only and two established flows fill one bucket, the SYN-only ones of different ages
+        older, newer, first, second, taker = flows_in_one_bucket(model, 5, random.Random(23))
+        bucket = model.bucket_of(frames.decode(older.build(0, "S")).segment.key)
+        for connection in (older, newer):
             await self.send([(connection.syn(), 0)])
             await self.drain()
+        for connection in (first, second):
+            await self.send(connection.handshake())
+            await self.drain()
+
+        # established flows of other buckets of the set push all four out of the cache
+        expected = [layout.FS_SYN_ONLY] * 2 + [layout.FS_ESTABLISHED] * 2
+        for count, connection in enumerate(
+                flows_in_set_not_bucket(model, 8, bucket, CACHE_SETS, random.Random(24))):
+            await self.send(connection.handshake())
+            await self.drain()
+            await ClockCycles(cocotb.top.clk, 200)
+            ways = self.dram_ways(bucket, (older, newer, first, second))
+            if count >= 3 and [state for way, state in ways] == expected:
+                break
+        else:
+            raise TestFailure(f"bucket {bucket} in DRAM after eight other flows of its set: {ways}")
+        if any(model.cached(flow) for flow in model.buckets[bucket]):
+            raise TestFailure("model still caches a flow of the bucket")
+        self.logger.info(f"bucket {bucket} held in DRAM alone after {count + 1} other flows")
+
+        # the new SYN takes the older SYN-only way, whose flow is then unknown
+        await self.send(taker.handshake() + conversation(taker, [b"GET /ad"]))
+        await self.send([(newer.synack(), 1), (newer.ack(0), 0)] + conversation(newer, [b"GET /ad"]))
+        await self.send([(older.synack(), 1), (older.ack(0), 0)] + conversation(older, [b"GET /ad"]))
+        await self.drain()
+        lost = [flow.key for flow, key in model.taken_over]
+        if lost != [key_of(older)]:
+            raise TestFailure("model did not take over the older SYN-only flow")
+        for connection, (way, _) in ((taker, ways[0]), (newer, ways[1])):
+            flow_ids = {alert.flow_id for alert in self.env.scoreboard.observed_alerts
+                        if alert.kind == 1 and {alert.sport, alert.dport} == set(connection.tcp_port)}
+            if flow_ids != {4 * bucket + way}:
+                raise TestFailure(f"port {connection.tcp_port[0]}: alert flow ids {flow_ids}, "
+                                  f"expected {4 * bucket + way}")
+
+    def dram_ways(self, bucket, connections):
+        blob = self.bench.dram.read(BUCKET_BASE + 128 * bucket, 128)
+        tags = [layout.unpack_tag(blob[32 * way:32 * way + 32]) for way in range(4)]
+        found = []
         for connection in connections:
-            await self.send([(connection.synack(), 1), (connection.ack(0), 0)]
-                            + conversation(connection, [b"GET /ad"]))
+            tag_key = layout.key_value(key_of(connection)) & ((1 << layout.TAG_KEY_W) - 1)
+            ways = [(way, tag["state"]) for way, tag in enumerate(tags)
+                    if tag["state"] != layout.FS_FREE and tag["key"] == tag_key]
+            found.append(ways[0] if ways else (None, layout.FS_FREE))
+        return found
+
+
+def key_of(connection):
+    return frames.decode(connection.build(0, "A")).segment.key
 
 
 @pyuvm.test()

@@ -147,7 +147,7 @@ class ResetMidTrafficTest(NdpTest):
         bench.alert.clear()
         self.env.scoreboard.clear()
         config = bench.model.config
-        bench.model = ndp.Model(ndp.Config(hash_key=config.hash_key))
+        bench.model = ndp.Model(ndp.Config(hash_key=config.hash_key, cache_sets=config.cache_sets))
         await ClockCycles(dut.clk, 8)
         read = cocotb.start_soon(bench.read(regs.ID))
         await RisingEdge(dut.clk)
@@ -215,7 +215,7 @@ class MinSizeLineRateTest(NdpTest):
 
 @pyuvm.test()
 class LatencyTest(NdpTest):
-    """An in-order 1,460-byte segment of a cached flow, ingress last beat to egress last beat."""
+    """An in-order 1,460-byte segment of a cached flow, last beat in to first beat out."""
 
     rx_valid = tx_ready = dram_ready = 1.0
 
@@ -240,5 +240,7 @@ class LatencyTest(NdpTest):
         self.results["latency"] = (first_out, last_out)
         self.logger.info(f"1,460-byte segment: last beat in to first beat out {first_out}, "
                          f"to last beat out {last_out} cycles, target {target}")
+        if first_out:
+            self.logger.info(f"latency: {max(first_out)} cycles")
         if not first_out or max(first_out) > target:
             raise TestFailure(f"latency {first_out} cycles over the target {target}")

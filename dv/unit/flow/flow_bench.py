@@ -112,9 +112,9 @@ class FlowBench:
     # SET-UP
     async def start(self, watchdog_cycles=200000):
         dut = self.dut
-        cocotb.start_soon(Clock(dut.clk, 2, unit="ns").start())
-        self.cycles = Cycles(dut.clk)
         dut.rst_n.value = 0
+        cocotb.start_soon(Clock(dut.clk, 2, unit="ns").start(start_high=False))
+        self.cycles = Cycles(dut.clk)
         dut.cfg.value = T.CFG.pack(self.cfg)
         dut.now.value = 0
         dut.clear_start.value = 0

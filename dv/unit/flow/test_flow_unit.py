@@ -322,3 +322,44 @@ async def test_key_rest_collision(dut):
     await evict_set(bench, bucket)
     assert bench.check_dram() >= 3
     bench.check_events()
+
+
+# SYN TAKEOVER BY AGE
+
+async def new_flow_in_state(bench, bucket, state):
+    key = bench.key_for(bucket)
+    packet = bench.send(key, SYN)
+    await settle(bench, [packet])
+    assert packet.result["status"] == T.LK_NEW, f"status {packet.result['status']}"
+    flow = bench.flows[key]
+    if flow.state != state:
+        await set_state(bench, packet.result["entry"], flow, state)
+    await bench.drain()
+    return flow
+
+
+@cocotb.test()
+async def test_syn_takeover_oldest(dut):
+    bench = FlowBench(dut, seed=29, bucket_log2=T.SET_W + 2)
+    await bench.start(watchdog_cycles=400000)
+    bucket = bench.rng.randrange(T.CACHE_SETS)
+
+    # two SYN-only flows a few hundred cycles apart, then two established ones
+    older = await new_flow_in_state(bench, bucket, FS_SYN_ONLY)
+    await bench.clocks(300)
+    newer = await new_flow_in_state(bench, bucket, FS_SYN_ONLY)
+    for _ in range(2):
+        await new_flow_in_state(bench, bucket, FS_ESTABLISHED)
+    await evict_set(bench, bucket)
+    for flow in (older, newer):
+        way = flow.flow_id & 3
+        assert bench.dram_only_syn(bucket, way), \
+            f"way {way} not a SYN-only way in DRAM alone ({bench.describe(bucket)})"
+
+    taker = bench.send(bench.key_for(bucket), SYN)
+    await settle(bench, [taker])
+    assert taker.result["status"] == T.LK_NEW, f"status {taker.result['status']}"
+    assert taker.result["flow_id"] == older.flow_id, \
+        f"SYN took flow {taker.result['flow_id']}, the oldest SYN-only way is flow " \
+        f"{older.flow_id} ({bench.describe(bucket)})"
+    assert older.key in bench.lost and newer.key in bench.flows

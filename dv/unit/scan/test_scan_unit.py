@@ -68,9 +68,9 @@ class ScanBench:
 
     async def start(self):
         dut = self.dut
-        cocotb.start_soon(Clock(dut.clk, 2, unit="ns").start())
-        self.cycles = Cycles(dut.clk)
         dut.rst_n.value = 0
+        cocotb.start_soon(Clock(dut.clk, 2, unit="ns").start(start_high=False))
+        self.cycles = Cycles(dut.clk)
         dut.cfg.value = T.CFG.pack(self.cfg)
         dut.cmd_valid.value = 0
         dut.done_ready.value = 0
