@@ -26,7 +26,37 @@ Features not built yet
   freeing of a closed flow's held segments (C4) wait for the out-of-order
   table.
 * RRESP and BRESP errors on the flow table's reads and writes are ignored.
-* The coverage, formal and mutant targets are not in CI yet.
+* The 50 Gb/s and 10 Gb/s IMIX targets over 200,000 cycles, the 30% random-SYN
+  target and the table-swap pause target have no test yet.
+
+Verification gaps
+-----------------
+
+* Line and branch coverage and the formal proofs are not run, although every
+  unit now runs at the top level.
+* Only the mutants of ndp_flow and ndp_scan (8 of the 30 rows) run in CI,
+  because those two units have their own testbenches. The other 22 rows need
+  a top-level build per mutant and have not been run.
+* ``test_flow.SignatureMiddleLastTest`` fails in both builds because the
+  out-of-order table is not built (listed in ``dv/tests/known_failures.txt``).
+* The model does not predict the hit and miss counters, and random traffic
+  avoids reset rules and reconnections, whose outcome depends on timing
+  across directions (both have directed tests).
+
+Timing
+------
+
+* The large build meets 400 MHz only by the synthesis layout estimate (+26
+  ps, ``make synth``). With ideal clocks and unbuffered wide nets the MSHR
+  response path of ndp_flow misses by 2,102 ps, the image loader's by
+  1,036 ps, the dispatcher's queue address by 212 ps, and paths in
+  ndp_axi_arb, ndp_tcp and ndp_parse by under 100 ps. Two attempts were made
+  (the second added a register slice on the read data channel). Layout has
+  not been run, so neither figure is confirmed.
+* The write-address select of ``ndp_ram_dp`` sits in the DFA table loop; the
+  loop still closes with +624 ps unbuffered.
+* The image loader releases the scan pause one cycle before the generation
+  and start state advance; the engines tolerate the skew.
 
 Limits of the specification
 ---------------------------
