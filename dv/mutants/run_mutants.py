@@ -74,6 +74,16 @@ def main():
         print("0 passed, 0 failed")
         return 0
 
+    # A waived row is an equivalent fault; its reason stands in the test column.
+    waived = [row for row in chosen if row["test"].startswith("waived:")]
+    if len(waived) > 2:
+        print(f"mutants: {len(waived)} rows waived, at most two are allowed")
+        print(f"0 passed, {len(waived)} failed")
+        return 1
+    for row in waived:
+        print(f"{row['id']} {row['unit']} {row['file']}:{row['line']} waived ({row['test'][7:].strip()})")
+    chosen = [row for row in chosen if row not in waived]
+
     killed = 0
     failed = 0
     workers = max(1, min(4, (os.cpu_count() or 2) // 2))
@@ -84,7 +94,7 @@ def main():
                 killed += 1
             else:
                 failed += 1
-    print(f"{killed} passed, {failed} failed")
+    print(f"{killed} passed, {failed} failed, {len(waived)} skipped")
     return 1 if failed else 0
 
 
