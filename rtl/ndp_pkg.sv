@@ -291,6 +291,11 @@ package ndp_pkg;
     logic [REC_W-1:0]         rec_slot;
     logic [REC_W-1:0]         rec_first;   // retransmission: records covered
     logic [REC_W:0]           rec_count;
+    logic [RECS-1:0][REC_W-1:0] rec_order; // their slots in sequence order
+    logic [RECS-1:0][LEN_W-1:0] rec_lens;  // their lengths
+    logic                     rec_next;    // a record starts where the last ends
+    logic [REC_W-1:0]         rec_next_slot;
+    logic                     rec_at_n;    // the last covered record ends at N
   } job_t;
 
   // ENGINE COMMAND (ndp_disp to one engine)

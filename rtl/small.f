@@ -45,6 +45,7 @@ rtl/scan/ndp_scan_engine.sv
 rtl/scan/ndp_scan_fetch.sv
 rtl/scan/ndp_scan_resolver.sv
 rtl/scan/ndp_scan_table.sv
+rtl/scan/ndp_scan_verify.sv
 rtl/act/ndp_act.sv
 rtl/act/ndp_act_alert.sv
 rtl/act/ndp_act_egress.sv

@@ -46,7 +46,13 @@ module ndp_scan_engine_chk
     // VERDICT SLOT
     input logic     out_valid,
     input logic     out_ready,
-    input verdict_t out_verdict
+    input verdict_t out_verdict,
+
+    // DIRECTION CONTEXT
+    input scan_dir_t ctx,
+    input logic      decide,
+    input logic      retrans_mode,
+    input logic      retrans_pass
 );
 
   default clocking cb @(posedge clk);
@@ -94,6 +100,21 @@ module ndp_scan_engine_chk
   c_load :
   cover property (step && sel_load);
 
+  // RETRANSMISSIONS
+  // A rescan leaves the scan part as it was once the job was taken up.
+  a_retrans_stores_nothing :
+  assert property (retrans_mode && !decide && !(cmd_valid && cmd_ready && cmd_start) |=> $stable(
+      ctx
+  ));
+
+  a_retrans_overlap :
+  assert property (out_valid && (out_verdict.job.kind == SK_RETRANS) &&
+                   (out_verdict.verdict == VD_CLASS) |->
+                   (out_verdict.reason == RSN_OVERLAP) && (out_verdict.n_match == '0));
+
+  c_retrans_pass :
+  cover property (retrans_mode && retrans_pass);
+
   // VERDICT SLOT
   a_out_hold :
   assert property (out_valid && !out_ready |=> out_valid && $stable(out_verdict));
@@ -135,5 +156,9 @@ bind ndp_scan_engine ndp_scan_engine_chk #(
     .sel_load      (sel_load),
     .out_valid     (out_valid),
     .out_ready     (out_ready),
-    .out_verdict   (out_verdict)
+    .out_verdict   (out_verdict),
+    .ctx           (ctx),
+    .decide        (decide),
+    .retrans_mode  (job_mode == JM_RETRANS),
+    .retrans_pass  (retrans_pass)
 );

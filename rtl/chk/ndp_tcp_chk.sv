@@ -16,6 +16,11 @@ module ndp_tcp_chk
     input logic                     rule_job_valid,
     input logic                     rule_cmd_valid,
     input logic                     rule_wr_valid,
+    // The retransmission checks read a few fields of the rule outputs.
+    /* verilator lint_off UNUSEDSIGNAL */
+    input job_t                     rule_job,
+    input tcp_wr_t                  rule_wr,
+    /* verilator lint_on UNUSEDSIGNAL */
 
     // OUTPUTS
     input logic       job_valid,
@@ -33,6 +38,20 @@ module ndp_tcp_chk
     return (status == LK_HIT) || (status == LK_NEW) || (status == LK_PICKUP) ||
            (status == LK_RESET_CMD);
   endfunction
+
+  // The sum reads only the record lengths and count of the job.
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic logic [31:0] retrans_covered(input job_t job);
+    logic [31:0] total;
+    total = '0;
+    for (int k = 0; k < RECS; k++) begin
+      if ((REC_W + 1)'(k) < job.rec_count) begin
+        total = total + 32'(job.rec_lens[k]);
+      end
+    end
+    return total;
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // ONE OUTPUT PER LOOKUP
   a_one_output :
@@ -93,6 +112,33 @@ module ndp_tcp_chk
     job_valid && job_data.rec_write |->
     (job_data.kind == SK_INORDER) && (job_data.pay_len != '0));
 
+  // RETRANSMISSIONS
+  // Only the cell count of the entry may change.
+  a_retrans_no_state :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    s3_go && rule_job_valid && (rule_job.kind == SK_RETRANS) |->
+    rule_wr_valid && !rule_wr.ctx_en && !rule_wr.state_en &&
+    (rule_wr.cells_add == rule_job.cells));
+
+  a_retrans_records :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    job_valid && (job_data.kind == SK_RETRANS) |->
+    (job_data.pay_len != '0) && !job_data.rec_write && !job_data.fresh &&
+    (job_data.rec_count != '0) && (job_data.rec_count <= (REC_W + 1)'(RECS)) &&
+    (job_data.rec_first == job_data.rec_order[0]) &&
+    (retrans_covered(
+      job_data
+  ) == 32'(job_data.pay_len)));
+
+  a_record_fields_retrans :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    job_valid && (job_data.kind != SK_RETRANS) |->
+    (job_data.rec_count == '0) && !job_data.rec_next && !job_data.rec_at_n);
+
+  c_retrans :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    job_valid && job_ready && (job_data.kind == SK_RETRANS) && (job_data.rec_count > 1));
+
   a_cmd_reason :
   assert property (@(posedge clk) disable iff (!rst_n)
     cmd_valid |-> (cmd_data.reason != RSN_NONE) && !cmd_data.bypass && !cmd_data.counted);
@@ -116,6 +162,8 @@ bind ndp_tcp ndp_tcp_chk u_ndp_tcp_chk (
     .rule_job_valid(rule_job_valid),
     .rule_cmd_valid(rule_cmd_valid),
     .rule_wr_valid (rule_wr_valid),
+    .rule_job      (rule_job),
+    .rule_wr       (rule_wr),
     .job_valid     (job.valid),
     .job_ready     (job.ready),
     .job_data      (job.data),

@@ -11,11 +11,14 @@ module ndp_scan_crc (
   localparam logic [31:0] POLY = 32'h82F6_3B78;  // Castagnoli, reflected
 
   logic [31:0] state;
+  logic [31:0] seed;
   logic [31:0] state_next;
+
+  assign seed = init ? '1 : state;
 
   // ONE BYTE, LSB FIRST
   always_comb begin
-    state_next = state;
+    state_next = seed;
     for (int bit_index = 0; bit_index < 8; bit_index++) begin
       if (state_next[0] ^ data[bit_index]) begin
         state_next = (state_next >> 1) ^ POLY;
@@ -25,14 +28,14 @@ module ndp_scan_crc (
     end
   end
 
-  // Init wins over a byte in the same cycle.
+  // A byte in the same cycle as init is the first byte of the new CRC.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       state <= '1;
-    end else if (init) begin
-      state <= '1;
     end else if (enable) begin
       state <= state_next;
+    end else if (init) begin
+      state <= '1;
     end
   end
 

@@ -86,7 +86,6 @@ module ndp_scan_engine
   typedef struct packed {
     job_t        job;
     logic        last;
-    logic        first;    // first job of the service period
     logic [31:0] job_end;  // seq + pay_len + FIN
   } queued_job_t;
 
@@ -185,6 +184,14 @@ module ndp_scan_engine
   logic         [      LEN_W-1:0] res_block_offset;
   logic         [           31:0] crc;
 
+  // RETRANSMISSION CHECK
+  logic                           decide;
+  logic                           retrans_active;
+  logic         [    STATE_W-1:0] retrans_state;
+  logic                           retrans_restarted;
+  logic                           retrans_pass;
+  logic                           crc_restart;
+
   // COMMAND INTAKE
   // A new service period is taken only by a quiet engine and never while a
   // pause is requested. Commands of an open period are always taken, because
@@ -193,8 +200,7 @@ module ndp_scan_engine
   assign cmd_ready = rst_n && (jobq_count != JOBQ_FULL) && fetch_job_ready &&
                      (open || (!pause_req && quiet));
   assign cmd_take = cmd_valid && cmd_ready;
-  assign cmd_fetch = (cmd.job.pay_len != '0) &&
-                     (cmd.job.kind == SK_INORDER || cmd.job.kind == SK_RESTART);
+  assign cmd_fetch = (cmd.job.pay_len != '0) && (cmd.job.kind != SK_EMPTY);
   assign idle = quiet && !open;
 
   always_ff @(posedge clk) begin
@@ -207,7 +213,6 @@ module ndp_scan_engine
 
   assign jobq_in.job     = cmd.job;
   assign jobq_in.last    = cmd.last;
-  assign jobq_in.first   = cmd.start;
   assign jobq_in.job_end = cmd.job.seq + 32'(cmd.job.pay_len) + 32'(cmd.job.flags[TCP_FIN]);
 
   ndp_fifo #(
@@ -254,8 +259,10 @@ module ndp_scan_engine
   );
 
   // JOB DECISION
-  // The generation is compared when the first job of a period is decided,
-  // after any table swap has settled. A new connection replaces the scan part
+  // The generation is compared as each job is decided, which is after any
+  // table swap has settled because a swap waits for every period to end. A
+  // retransmission leaves a stale direction as stored, so the restart falls
+  // to the next job of another kind. A new connection replaces the scan part
   // before the blocked check, which keeps it clear of the block point of the
   // flow it replaces.
   always_comb begin
@@ -271,17 +278,17 @@ module ndp_scan_engine
   assign head_pseudo = head.job.pseudo;
   assign head_fresh = !head_pseudo && head.job.fresh;
   assign ctx_gen = point_gen(ctx.point);
-  assign head_stale = head.first && !head_pseudo && !head_fresh && !ctx.blocked &&
-                      (ctx_gen != cfg_generation);
+  assign head_stale = !head_pseudo && !head_fresh && !ctx.blocked &&
+                      (head.job.kind != SK_RETRANS) && (ctx_gen != cfg_generation);
   assign head_ctx = head_fresh ? fresh_ctx : head_stale ? stale_ctx : ctx;
   assign head_blocked = !head_pseudo && head_ctx.blocked;
   assign head_flagged = !head_pseudo && !head_blocked && head.job.restart;
-  assign head_fetched = (head.job.pay_len != '0) &&
-                        (head.job.kind == SK_INORDER || head.job.kind == SK_RESTART);
+  assign head_fetched = (head.job.pay_len != '0) && (head.job.kind != SK_EMPTY);
   assign head_scan = !head_blocked && head_fetched;
   assign run_start = (ctl == CT_IDLE) && jobq_valid && head_scan;
   assign head_state = point_state(head_ctx.point);
-  assign start_state = (head.job.kind == SK_RESTART || head_flagged) ? cfg_start_state : head_state;
+  assign start_state = (head.job.kind == SK_RETRANS) ? retrans_state :
+                       (head.job.kind == SK_RESTART || head_flagged) ? cfg_start_state : head_state;
 
   // CONTROL
   // A scanned job finishes in the cycle its resolver drains, without a
@@ -376,9 +383,13 @@ module ndp_scan_engine
     end else if ((ctl == CT_IDLE) && jobq_valid) begin
       job_gen_restart <= head_stale;
       job_start_state <= start_state;
-      job_restarted   <= (head.job.kind == SK_RESTART) ||
+      if (head.job.kind == SK_RETRANS) begin
+        job_restarted <= !head_blocked && retrans_restarted;
+      end else begin
+        job_restarted <= (head.job.kind == SK_RESTART) ||
                          (!head_pseudo && !head_blocked &&
                           (head_ctx.point[PT_RESTART_BIT] || head.job.restart));
+      end
       if (head_blocked) begin
         job_mode <= seq_lt(head_ctx.point, head.job_end) ? JM_BLOCK_DROP : JM_BLOCK_FORWARD;
       end else if (head.job.kind == SK_RETRANS) begin
@@ -393,7 +404,7 @@ module ndp_scan_engine
 
   // DIRECTION CONTEXT
   // The restarted bit is consumed by the next job that is not blocked, and a
-  // flagged restart re-seeds the state.
+  // flagged restart re-seeds the state. A retransmission consumes neither.
   assign rule_block_point = head.job.seq + 32'(res_block_offset);
 
   always_comb begin
@@ -420,11 +431,13 @@ module ndp_scan_engine
       ctx <= cmd.ctx;
     end else if ((ctl == CT_IDLE) && jobq_valid && !head_pseudo && !head_blocked) begin
       ctx <= head_ctx;
-      ctx.point[PT_RESTART_BIT] <= 1'b0;
-      if (head.job.restart) begin
-        ctx.point <= make_point(cfg_start_state, cfg_generation, 1'b0);
-        for (int slot = 0; slot < RECS; slot++) begin
-          ctx.rec[slot].cur_gen <= 1'b0;
+      if (head.job.kind != SK_RETRANS) begin
+        ctx.point[PT_RESTART_BIT] <= 1'b0;
+        if (head.job.restart) begin
+          ctx.point <= make_point(cfg_start_state, cfg_generation, 1'b0);
+          for (int slot = 0; slot < RECS; slot++) begin
+            ctx.rec[slot].cur_gen <= 1'b0;
+          end
         end
       end
     end else if (ctx_commit && (job_mode == JM_SCAN) && !head_pseudo &&
@@ -555,10 +568,33 @@ module ndp_scan_engine
   ndp_scan_crc u_crc (
       .clk   (clk),
       .rst_n (rst_n),
-      .init  (run_start),
+      .init  (run_start || crc_restart),
       .enable(step && !sel_load),
       .data  (sel_byte),
       .crc   (crc)
+  );
+
+  // RETRANSMISSION CHECK
+  assign decide = (ctl == CT_IDLE) && jobq_valid;
+  assign retrans_active = !head_pseudo && !head_blocked && (head.job.kind == SK_RETRANS);
+
+  ndp_scan_verify u_verify (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .cfg_generation (cfg_generation),
+      .cfg_start_state(cfg_start_state),
+      .decide         (decide),
+      .active         (retrans_active),
+      .job            (head.job),
+      .head_ctx       (head_ctx),
+      .start_state    (retrans_state),
+      .restarted      (retrans_restarted),
+      .ctx            (ctx),
+      .byte_step      (step && !sel_load),
+      .crc            (crc),
+      .dfa_state      (dfa_state),
+      .crc_restart    (crc_restart),
+      .pass           (retrans_pass)
   );
 
   // MATCH RESOLVER
@@ -599,7 +635,7 @@ module ndp_scan_engine
     verdict.gen       = cfg_generation;
     verdict.restarted = job_restarted;
     case (job_mode)
-      JM_SCAN: begin
+      JM_SCAN, JM_RETRANS: begin
         verdict.matched  = (res_n_match != '0);
         verdict.action   = res_strongest;
         verdict.n_match  = res_n_match;
@@ -612,10 +648,6 @@ module ndp_scan_engine
           verdict.verdict = VD_DROP;
           verdict.reason  = RSN_RULE;
         end
-      end
-      JM_RETRANS: begin
-        verdict.verdict = VD_CLASS;
-        verdict.reason  = RSN_OVERLAP;
       end
       JM_BLOCK_DROP: begin
         verdict.verdict     = VD_DROP;
@@ -632,6 +664,18 @@ module ndp_scan_engine
       default: begin
       end
     endcase
+
+    // A retransmission that differs from what was scanned is an overlap.
+    if ((job_mode == JM_RETRANS) && !retrans_pass) begin
+      verdict.verdict     = VD_CLASS;
+      verdict.reason      = RSN_OVERLAP;
+      verdict.matched     = 1'b0;
+      verdict.action      = RA_ALERT;
+      verdict.n_match     = '0;
+      verdict.overflow    = 1'b0;
+      verdict.match       = '0;
+      verdict.block_point = '0;
+    end
   end
 
   // VERDICT SLOT

@@ -257,6 +257,9 @@ module ndp_tcp
   logic                         own_scale;
   logic   [     3:0]            own_wscale;
   logic   [RECS-1:0][LEN_W-1:0] own_rec_len;
+  logic   [RECS-1:0][     31:0] own_rec_start;
+  logic   [RECS-1:0][     31:0] own_rec_end;
+  logic   [RECS-1:0]            own_rec_held;
   logic   [    31:0]            peer_nxt;
   logic   [RECS-1:0][     31:0] peer_rec_start;
   logic   [RECS-1:0][LEN_W-1:0] peer_rec_len;
@@ -273,6 +276,7 @@ module ndp_tcp
   assign own_scale      = s2_ctx.dir[s2_dir].wscale_ok;
   assign own_wscale     = s2_ctx.dir[s2_dir].wscale;
   assign own_rec_len    = s2_ctx.dir[s2_dir].rec_len;
+  assign own_rec_start  = s2_ctx.dir[s2_dir].rec_start;
   assign peer_nxt       = s2_ctx.dir[~s2_dir].nxt;
   assign peer_rec_start = s2_ctx.dir[~s2_dir].rec_start;
   assign peer_rec_len   = s2_ctx.dir[~s2_dir].rec_len;
@@ -281,6 +285,13 @@ module ndp_tcp
   assign s2_shift       = (s2_op.seg.flags[TCP_SYN] || !own_scale) ? 4'd0 : own_wscale;
 
   assign s2_cells_sum   = (CAP_W + 1)'(s2_op.cells) + (CAP_W + 1)'(s2_op.seg.cells);
+
+  always_comb begin
+    for (int r = 0; r < RECS; r++) begin
+      own_rec_held[r] = (own_rec_len[r] != '0);
+      own_rec_end[r]  = own_rec_start[r] + 32'(own_rec_len[r]);
+    end
+  end
 
   always_comb begin
     s2_chk             = '0;
@@ -307,6 +318,19 @@ module ndp_tcp
     s2_chk.nxt_syn  = s2_seq + 32'(s2_op.len_syn);
     s2_chk.wre_syn  = s2_seq + 32'(s2_op.len_syn_wre);
     s2_chk.wre_peer = s2_ack + (32'(s2_op.seg.window) << s2_shift);
+
+    // Records a retransmission may cover
+    for (int r = 0; r < RECS; r++) begin
+      s2_chk.rec_at_seq[r] = own_rec_held[r] && (own_rec_start[r] == s2_seq);
+      s2_chk.rec_at_end[r] = own_rec_held[r] && (own_rec_end[r] == s2_end);
+      s2_chk.rec_after[r]  = own_rec_held[r] && (own_rec_start[r] == s2_end);
+      for (int b = 0; b < RECS; b++) begin
+        s2_chk.rec_link[r][b] = own_rec_held[r] && own_rec_held[b] &&
+            (own_rec_start[b] == own_rec_end[r]);
+      end
+    end
+    s2_chk.end_le_nxt = seq_le(s2_end, own_nxt);
+    s2_chk.end_eq_nxt = (s2_end == own_nxt);
   end
 
   // S3 REGISTER

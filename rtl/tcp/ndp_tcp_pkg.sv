@@ -50,22 +50,28 @@ package ndp_tcp_pkg;
 
   // SEQUENCE CHECKS (S2 to S3)
   typedef struct packed {
-    logic             seq_eq_nxt;   // seq == N[d]
-    logic             nxt_lt_seq;   // N[d] < seq
-    logic             seq_lt_nxt;   // seq < N[d]
-    logic             end_le_wre;   // seq + len <= W[d]
-    logic             seq_le_wre;   // seq <= W[d]
-    logic             ack_le_peer;  // ack <= N[o]
-    logic             ack_eq_peer;  // ack == N[o]
-    logic             syn_repeat;   // seq + 1 == N[d]
-    logic             cap_ok;       // cells + desc.cells <= FLOW_CAP_CELLS
-    logic [RECS-1:0]  retire;       // records of o covered by ack
-    logic             slot_free;
-    logic [REC_W-1:0] slot;         // lowest free record of d
-    logic [31:0]      nxt_data;     // seq + len + FIN
-    logic [31:0]      nxt_syn;      // seq + 1 + len + FIN
-    logic [31:0]      wre_syn;      // nxt_syn + SYN_WINDOW
-    logic [31:0]      wre_peer;     // ack + scaled window
+    logic                      seq_eq_nxt;   // seq == N[d]
+    logic                      nxt_lt_seq;   // N[d] < seq
+    logic                      seq_lt_nxt;   // seq < N[d]
+    logic                      end_le_wre;   // seq + len <= W[d]
+    logic                      seq_le_wre;   // seq <= W[d]
+    logic                      ack_le_peer;  // ack <= N[o]
+    logic                      ack_eq_peer;  // ack == N[o]
+    logic                      syn_repeat;   // seq + 1 == N[d]
+    logic                      cap_ok;       // cells + desc.cells <= FLOW_CAP_CELLS
+    logic [RECS-1:0]           retire;       // records of o covered by ack
+    logic                      slot_free;
+    logic [REC_W-1:0]          slot;         // lowest free record of d
+    logic [RECS-1:0]           rec_at_seq;   // record of d starts at seq
+    logic [RECS-1:0]           rec_at_end;   // record of d ends at seq + len
+    logic [RECS-1:0]           rec_after;    // record of d starts at seq + len
+    logic [RECS-1:0][RECS-1:0] rec_link;     // [a][b]: record b starts where a ends
+    logic                      end_le_nxt;   // seq + len <= N[d]
+    logic                      end_eq_nxt;   // seq + len == N[d]
+    logic [31:0]               nxt_data;     // seq + len + FIN
+    logic [31:0]               nxt_syn;      // seq + 1 + len + FIN
+    logic [31:0]               wre_syn;      // nxt_syn + SYN_WINDOW
+    logic [31:0]               wre_peer;     // ack + scaled window
   } check_t;
 
 endpackage

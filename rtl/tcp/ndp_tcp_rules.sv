@@ -18,14 +18,16 @@ module ndp_tcp_rules
 );
 
   // CLASSES
-  typedef enum logic [2:0] {
+  typedef enum logic [3:0] {
     CL_DROP,
     CL_FIRST_SYN,
     CL_SYN_ACK,
     CL_SYN_REPEAT,
     CL_IN_ORDER,
     CL_PURE_ACK,
-    CL_RST
+    CL_RST,
+    CL_RETRANS,
+    CL_FIN_REPEAT
   } class_e;
 
   logic     d;
@@ -51,6 +53,67 @@ module ndp_tcp_rules
   assign ack      = op.seg.flags[TCP_ACK];
   assign has_data = (op.seg.pay_len != '0);
   assign tracked  = (op.status == LK_HIT) || (op.status == LK_NEW) || (op.status == LK_PICKUP);
+
+  // RECORD CHAIN
+  // Follow the records of d from the one at seq through back-to-back
+  // successors until one ends where the segment ends.
+  logic [ RECS-1:0]            chain_at;
+  logic [ RECS-1:0]            chain_link;
+  logic [ RECS-1:0][REC_W-1:0] chain_order;
+  logic [ RECS-1:0][LEN_W-1:0] chain_lens;
+  logic                        chain_found;
+  logic [  REC_W:0]            chain_count;
+  logic [REC_W-1:0]            chain_slot;
+  logic                        next_found;
+  logic [REC_W-1:0]            next_slot;
+
+  function automatic logic [RECS-1:0] lowest(input logic [RECS-1:0] bits);
+    lowest = '0;
+    for (int r = RECS - 1; r >= 0; r--) begin
+      if (bits[r]) begin
+        lowest    = '0;
+        lowest[r] = 1'b1;
+      end
+    end
+  endfunction
+
+  always_comb begin
+    chain_at    = lowest(chk.rec_at_seq);
+    chain_order = '0;
+    chain_lens  = '0;
+    chain_found = 1'b0;
+    chain_count = '0;
+    for (int k = 0; k < RECS; k++) begin
+      chain_slot = '0;
+      chain_link = '0;
+      for (int r = 0; r < RECS; r++) begin
+        if (chain_at[r]) begin
+          chain_slot = REC_W'(r);
+          chain_link = chk.rec_link[r];
+        end
+      end
+      if (!chain_found && (chain_at != '0)) begin
+        chain_order[k] = chain_slot;
+        chain_lens[k]  = own.rec_len[chain_slot];
+        if ((chain_at & chk.rec_at_end) != '0) begin
+          chain_found = 1'b1;
+          chain_count = (REC_W + 1)'(k + 1);
+        end
+      end
+      chain_at = lowest(chain_link);
+    end
+  end
+
+  always_comb begin
+    next_found = 1'b0;
+    next_slot  = '0;
+    for (int r = RECS - 1; r >= 0; r--) begin
+      if (chk.rec_after[r]) begin
+        next_found = 1'b1;
+        next_slot  = REC_W'(r);
+      end
+    end
+  end
 
   // CLASSIFICATION
   // Rules apply in order and the first that matches decides. A reopened
@@ -109,7 +172,13 @@ module ndp_tcp_rules
     end else if (chk.nxt_lt_seq && (!own.ack_seen || chk.end_le_wre)) begin
       reason = RSN_OOO_TABLE;
     end else if (chk.seq_lt_nxt) begin
-      reason = RSN_OVERLAP;
+      if (has_data && chain_found && chk.end_le_nxt) begin
+        seg_class = CL_RETRANS;
+      end else if (!has_data && fin && own.fin_seen && chk.syn_repeat) begin
+        seg_class = CL_FIN_REPEAT;
+      end else begin
+        reason = RSN_OVERLAP;
+      end
     end else begin
       reason = RSN_OUT_WINDOW;
     end
@@ -125,6 +194,9 @@ module ndp_tcp_rules
   tcp_ctx_t ctx_next;
   logic     both_scale;
   logic     ctx_changed;
+  logic     repeated;  // retransmitted data or FIN, no state change
+
+  assign repeated = (seg_class == CL_RETRANS) || (seg_class == CL_FIN_REPEAT);
 
   assign accepted = (seg_class != CL_DROP);
   assign opens = (seg_class == CL_FIRST_SYN) || (seg_class == CL_SYN_ACK);
@@ -134,9 +206,11 @@ module ndp_tcp_rules
   assign both_scale = op.seg.wscale_valid && peer.wscale_ok;
 
   always_comb begin
-    own_next            = own;
-    peer_next           = peer;
-    own_next.scan_reset = 1'b0;
+    own_next  = own;
+    peer_next = peer;
+    if (!repeated) begin
+      own_next.scan_reset = 1'b0;
+    end
 
     if (opens) begin
       own_next.syn_seen = 1'b1;
@@ -188,7 +262,7 @@ module ndp_tcp_rules
 
   // A synchronized or reopened direction was already changed in S1, so it
   // must be written even when the rules themselves change nothing.
-  assign ctx_changed = op.synced || op.reopened || own.scan_reset || opens ||
+  assign ctx_changed = op.synced || op.reopened || (own.scan_reset && !repeated) || opens ||
                        ((seg_class == CL_IN_ORDER) && (has_data || fin)) || takes_ack;
 
   // FLOW STATE
@@ -198,7 +272,7 @@ module ndp_tcp_rules
     state_next = op.state;
     if (seg_class == CL_RST) begin
       state_next = FS_CLOSED;
-    end else if (accepted) begin
+    end else if (accepted && !repeated) begin
       if ((op.state == FS_SYN_ONLY) && own_next.ack_seen && peer_next.ack_seen) begin
         state_next = FS_ESTABLISHED;
       end
@@ -215,6 +289,8 @@ module ndp_tcp_rules
     kind = SK_EMPTY;
     if ((opens || (seg_class == CL_IN_ORDER)) && has_data) begin
       kind = SK_INORDER;
+    end else if (seg_class == CL_RETRANS) begin
+      kind = SK_RETRANS;
     end
   end
 
@@ -243,9 +319,18 @@ module ndp_tcp_rules
       job.dir       = d;
       job.counted   = 1'b1;
       job.kind      = kind;
-      job.fresh     = own.scan_reset;
+      job.fresh     = own.scan_reset && !repeated;
       job.rec_write = takes_record;
       job.rec_slot  = chk.slot;
+      if (seg_class == CL_RETRANS) begin
+        job.rec_first     = chain_order[0];
+        job.rec_count     = chain_count;
+        job.rec_order     = chain_order;
+        job.rec_lens      = chain_lens;
+        job.rec_next      = next_found;
+        job.rec_next_slot = next_slot;
+        job.rec_at_n      = chk.end_eq_nxt;
+      end
     end
   end
 
