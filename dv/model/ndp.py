@@ -97,6 +97,13 @@ class TcpDir:
 
 
 @dataclass
+class RecScan:
+    crc: int = 0
+    start_state: int = 0
+    cur_gen: bool = False
+
+
+@dataclass
 class ScanDir:
     state: int = 0
     gen: int = 0
@@ -107,6 +114,7 @@ class ScanDir:
     stream_seq: int = None                                  # sequence of stream[0]
     restarts: int = 0
     epoch: int = 0                                          # changes at every restart
+    rec: list = field(default_factory=lambda: [RecScan() for _ in range(4)])
 
 
 @dataclass(eq=False)
@@ -126,6 +134,14 @@ class Flow:
 
 
 # OUTCOMES
+
+@dataclass
+class Covered:
+    slots: list               # covered records in sequence order
+    lengths: list
+    next_slot: int = None     # record starting where the last covered one ends
+    at_n: bool = False        # the last covered one ends at N
+
 
 @dataclass
 class Alert:
@@ -166,6 +182,7 @@ class Outcome:
     direction: tuple = None   # (flow key, dir) of a tracked or untracked segment
     kind: str = ""            # scan kind
     tracked: bool = False
+    differs: bool = False     # accepted retransmission whose bytes differ from those scanned
 
     @property
     def tdest(self):
@@ -375,7 +392,8 @@ class Model:
                 td.wscale_ok = seg.wscale is not None
                 td.wre = (td.nxt + 65535) & MASK32
                 td.fin_seen = fin
-                return self._job(seg, flow, "inorder" if length else "empty", job_seq)
+                slot = self._take_record(td, job_seq, length)
+                return self._job(seg, flow, "inorder" if length else "empty", job_seq, slot)
             if not td.syn_seen and ack and to.syn_seen:
                 if seg.ack != to.nxt:
                     return self._reject(seg, RSN_OUT_WINDOW, flow)
@@ -391,7 +409,8 @@ class Model:
                 to.ack_seen = True
                 to.wre = (seg.ack + seg.window) & MASK32
                 self._state(flow)
-                return self._job(seg, flow, "inorder" if length else "empty", job_seq)
+                slot = self._take_record(td, job_seq, length)
+                return self._job(seg, flow, "inorder" if length else "empty", job_seq, slot)
             if td.syn_seen and ((seq + 1) & MASK32) == td.nxt:
                 return self._job(seg, flow, "empty", job_seq)
             return self._reject(seg, RSN_SYN_EST, flow)
@@ -414,23 +433,58 @@ class Model:
                 return self._reject(seg, RSN_OUT_WINDOW, flow)
             td.nxt = (end + (1 if fin else 0)) & MASK32
             td.fin_seen |= fin
-            if length:
-                for slot in range(4):
-                    if td.rec_len[slot] == 0:
-                        td.rec_start[slot], td.rec_len[slot] = seq, length
-                        break
+            slot = self._take_record(td, seq, length)
             self._ack(seg, flow)
-            return self._job(seg, flow, "inorder" if length else "empty", job_seq)
+            return self._job(seg, flow, "inorder" if length else "empty", job_seq, slot)
         if length == 0 and not fin:
             if seq_le(seq, td.wre) or not td.ack_seen:
                 self._ack(seg, flow)
                 return self._job(seg, flow, "empty", job_seq)
             return self._reject(seg, RSN_OUT_WINDOW, flow)
+        if length == 0 and fin and td.fin_seen and ((seq + 1) & MASK32) == td.nxt:
+            return self._job(seg, flow, "empty", job_seq)
         if seq_lt(td.nxt, seq) and (not td.ack_seen or seq_le(end, td.wre)):
             return self._reject(seg, RSN_OOO_TABLE, flow)
         if seq_lt(seq, td.nxt):
-            return self._reject(seg, RSN_OVERLAP, flow)
+            covered = self._covered(td, seq, length)
+            if covered is None:
+                return self._reject(seg, RSN_OVERLAP, flow)
+            return self._job(seg, flow, "retrans", job_seq, covered=covered)
         return self._reject(seg, RSN_OUT_WINDOW, flow)
+
+    @staticmethod
+    def _take_record(td, start, length):
+        if not length:
+            return None
+        for slot in range(4):
+            if td.rec_len[slot] == 0:
+                td.rec_start[slot], td.rec_len[slot] = start, length
+                return slot
+        return None
+
+    @staticmethod
+    def _covered(td, seq, length):
+        """Records covering seq .. seq + length back to back, with what follows the last one."""
+        def starting_at(position):
+            for slot in range(4):
+                if td.rec_len[slot] and td.rec_start[slot] == position:
+                    return slot
+            return None
+
+        end = (seq + length) & MASK32
+        if not length or not seq_le(end, td.nxt):
+            return None
+        slots, covered = [], 0
+        while covered < length and len(slots) < 4:
+            slot = starting_at((seq + covered) & MASK32)
+            if slot is None:
+                return None
+            slots.append(slot)
+            covered += td.rec_len[slot]
+        if covered != length:
+            return None
+        return Covered(slots=slots, lengths=[td.rec_len[slot] for slot in slots],
+                       next_slot=starting_at(end), at_n=end == td.nxt)
 
     def _ack(self, seg, flow):
         d, o = seg.dir, 1 - seg.dir
@@ -463,18 +517,25 @@ class Model:
         outcome.direction = (seg.key, "untracked")
         return outcome
 
-    def _job(self, seg, flow, kind, job_seq):
+    def _job(self, seg, flow, kind, job_seq, rec_slot=None, covered=None):
         d = seg.dir
         td = flow.tcp[d]
         scan = flow.scan[d]
         if td.scan_reset:
             td.scan_reset = False
             flow.scan[d] = scan = self._fresh_scan()
-        if not scan.blocked and scan.gen != self.config.generation:
-            self.counters[CNT_RESTART] += 1
-            scan.state, scan.gen, scan.restarted = self.config.start_state, self.config.generation, True
-        outcome = self._scan(seg, scan, kind=kind, flow_id=flow.flow_id, direction=d,
-                             job_seq=job_seq)
+        if kind == "retrans":
+            outcome = self._rescan(seg, scan, covered, flow_id=flow.flow_id, direction=d,
+                                   job_seq=job_seq)
+        else:
+            if not scan.blocked and scan.gen != self.config.generation:
+                self.counters[CNT_RESTART] += 1
+                scan.state, scan.gen, scan.restarted = (self.config.start_state,
+                                                        self.config.generation, True)
+                for record in scan.rec:
+                    record.cur_gen = False
+            outcome = self._scan(seg, scan, kind=kind, flow_id=flow.flow_id, direction=d,
+                                 job_seq=job_seq, rec_slot=rec_slot)
         outcome.flow = flow
         outcome.tracked = True
         outcome.direction = (seg.key, d)
@@ -485,7 +546,7 @@ class Model:
             flow.state = FS_CLOSED
         return outcome
 
-    def _scan(self, seg, scan, kind, flow_id, direction, job_seq):
+    def _scan(self, seg, scan, kind, flow_id, direction, job_seq, rec_slot=None):
         fin = 1 if seg.has(TCP_FIN) else 0
         outcome = Outcome("forward", RSN_NONE, seg.port ^ 1, kind=kind)
         outcome.reset = False
@@ -515,8 +576,18 @@ class Model:
         if kind == "restart":
             outcome.scanned = (bytes(seg.payload), job_seq)
         else:
+            if rec_slot is not None:
+                scan.rec[rec_slot] = RecScan(crc32c(seg.payload), scan.state, True)
             scan.state = state
             scan.stream += seg.payload
+        block_offset, strongest = self._verdict(outcome, seg, matches, flow_id, direction, job_seq)
+        if block_offset is not None and kind != "restart":
+            scan.blocked = True
+            scan.point = (job_seq + block_offset) & MASK32
+            outcome.reset = strongest == RA_RESET
+        return outcome
+
+    def _verdict(self, outcome, seg, matches, flow_id, direction, job_seq):
         strongest = None
         block_offset = None
         for count, (offset, rule, action) in enumerate(matches):
@@ -533,8 +604,64 @@ class Model:
         outcome.matches = matches
         if strongest is not None and strongest >= RA_DROP:
             outcome.action, outcome.reason, outcome.port = "drop", RSN_RULE, seg.port
-        if block_offset is not None and kind != "restart":
-            scan.blocked = True
-            scan.point = (job_seq + block_offset) & MASK32
-            outcome.reset = strongest == RA_RESET
+        return block_offset, strongest
+
+    def _rescan(self, seg, scan, covered, flow_id, direction, job_seq):
+        """Retransmission: rescan from the first record's checkpoint and store nothing."""
+        fin = 1 if seg.has(TCP_FIN) else 0
+        outcome = Outcome("forward", RSN_NONE, seg.port ^ 1, kind="retrans")
+        outcome.reset = False
+        outcome.epoch = None
+        outcome.covered = covered
+        if scan.blocked:
+            if seq_lt(scan.point, (job_seq + seg.pay_len + fin) & MASK32):
+                outcome.action, outcome.reason, outcome.port = "drop", RSN_BLOCKED, seg.port
+            return outcome
+
+        # checkpoint
+        first = scan.rec[covered.slots[0]]
+        current = scan.gen == self.config.generation
+        if first.cur_gen and current:
+            state = first.start_state
+        else:
+            state = self.config.start_state
+            outcome.alerts.append(Alert(kind=2, dir=direction, port=seg.port,
+                                        gen=self.config.generation, flow_id=flow_id))
+
+        # per record: CRC, then the state at its end
+        matches, offset, verified = [], 0, True
+        for index, (slot, length) in enumerate(zip(covered.slots, covered.lengths)):
+            piece = seg.payload[offset:offset + length]
+            state, found = self.dfa.scan(state, piece)
+            matches += [(offset + at, rule, action) for at, rule, action in found]
+            offset += length
+            if crc32c(piece) != scan.rec[slot].crc:
+                verified = False
+            if index + 1 < len(covered.slots):
+                following = scan.rec[covered.slots[index + 1]]
+            elif covered.next_slot is not None:
+                following = scan.rec[covered.next_slot]
+            else:
+                following = None
+            if following is not None:
+                if following.cur_gen and current and first.cur_gen and following.start_state != state:
+                    verified = False
+            elif covered.at_n and current and first.cur_gen and state != scan.state:
+                verified = False
+        if not verified:
+            outcome.action, outcome.reason, outcome.port = "drop", RSN_OVERLAP, seg.port
+            if self.config.host(RSN_OVERLAP):
+                outcome.action = "host"
+            return outcome
+
+        block_offset, strongest = self._verdict(outcome, seg, matches, flow_id, direction, job_seq)
+        outcome.reset = block_offset is not None and strongest == RA_RESET
+
+        # only bytes equal to those scanned go into the forwarded stream check
+        start = (job_seq - scan.stream_seq) & MASK32 if scan.stream_seq is not None else None
+        if start is not None and start + seg.pay_len <= len(scan.stream):
+            if bytes(scan.stream[start:start + seg.pay_len]) == bytes(seg.payload):
+                outcome.epoch = scan.epoch
+            else:
+                outcome.differs = True
         return outcome

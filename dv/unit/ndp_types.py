@@ -59,7 +59,8 @@ JOB = Packed("job_t", [
     ("pseudo", 1), ("dir", 1), ("flow_id", FLOW_ID_W), ("port", 3), ("is_v6", 1),
     ("l3_off", 8), ("l4_off", 9), ("pay_off", 9), ("pay_len", LEN_W), ("seq", 32),
     ("ack", 32), ("flags", 8), ("kind", 2), ("restart", 1), ("fresh", 1), ("rec_write", 1),
-    ("rec_slot", 2), ("rec_first", 2), ("rec_count", 3)])
+    ("rec_slot", 2), ("rec_first", 2), ("rec_count", 3),
+    ("rec_order", 8), ("rec_lens", 56), ("rec_next", 1), ("rec_next_slot", 2), ("rec_at_n", 1)])
 
 ENG_CMD = Packed("eng_cmd_t", [("job", JOB.width), ("start", 1), ("ctx", SCAN_DIR.width),
                                ("last", 1)])
