@@ -37,8 +37,9 @@ known issues, and the test is in the test plan.
      - Records are the oldest recorded unacknowledged data segments: a new
        segment takes a free slot only, ACKs alone retire them, zero-payload
        segments take none.
-     - Record rules in ndp_tcp; retransmission verification not built yet
-       (test plan: ten in flight, first lost).
+     - ``test_retrans.LostSegmentTest`` (ten in flight, first lost, fast
+       retransmit verified; pure ACKs take no record; an unrecorded segment
+       is ``OVERLAP``).
    * - R3
      - A reset verdict sent the other end an RST carrying the reverse
        direction's N, which counted reverse segments still queued for
@@ -70,8 +71,9 @@ known issues, and the test is in the test plan.
      - critical
      - At every record boundary the rescan also compares the DFA state with
        the next record's start state or the direction's current state.
-     - Not built yet (retransmission verification); the CRC-only case is in
-       the limits of the specification.
+     - ``test_retrans.ForgedCrcTest`` (a forged CRC caught by the next
+       record's state and at N); the CRC-only case is a limit of the
+       specification and in the known issues.
    * - L2
      - Reset with a write burst half sent and reads outstanding: the DRAM
        controller took the next write beat as the rest of the old burst.
@@ -88,7 +90,9 @@ known issues, and the test is in the test plan.
      - A restart clears the records' current-generation bits; a
        retransmission over a cleared record is rescanned from the start state
        as a flagged restart.
-     - Generation restart in ndp_scan; swap under traffic not built yet.
+     - ``test_retrans.ImageReloadRetransTest`` (records written before an
+       image load rescan as a flagged restart with only the CRC compared);
+       the swap under traffic is not built yet.
    * - L4
      - Four flows with held segments pinned a whole set, and the
        retransmissions that would fill their gaps queued behind MSHRs that
@@ -152,8 +156,9 @@ known issues, and the test is in the test plan.
      - Bucket tags grow to 32 bytes (two-beat buckets) and carry key[236:0];
        the record keeps only key[287:237], which frees room for absolute
        32-bit record starts. A record leaves only when acknowledged.
-     - Record layout in the specification and ``dv/unit/layout``; the
-       retransmission test waits for retransmission verification.
+     - Record layout in the specification, ``dv/unit/layout`` and
+       ``test_retrans.LongFlightTest`` (146,000 bytes in flight, the first
+       segment lost, its resend verified).
    * - P2
      - Four flows with held segments pin every way of a set; random SYNs
        mapping to it take all MSHRs, misses park, the store fills and hits

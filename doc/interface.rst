@@ -562,8 +562,13 @@ flow state. The rules apply in this order.
    * N[d] < seq and end within W[d]: out of order, to be held until the gap
      fills. The out-of-order table is not built yet, so these are dropped
      with ``OOO_TABLE``.
-   * seq < N[d]: data below N. Retransmission verification is not built
-     yet, so every such segment is ``OVERLAP``.
+   * seq < N[d] with data: a verifiable retransmission when it starts at a
+     record's start, covers back-to-back records and ends at a record's end
+     no later than N[d]. It is rescanned (see Scanning) and changes no TCP
+     state, its ACK and FIN included. Any other segment with data below N,
+     or with data below and past N, is ``OVERLAP``.
+   * A FIN without data at seq + 1 = N[d] after this direction's FIN is a
+     retransmitted FIN, forwarded with no state change.
    * Otherwise ``OUT_WINDOW``.
 
 #. ACK processing, for accepted segments only (never for a retransmission):
@@ -653,6 +658,22 @@ state and raise none.
 Each in-order data segment that took a record slot has the CRC-32C
 (Castagnoli, reflected, initial value and final XOR 0xFFFFFFFF) of its
 payload and its start state stored in the record.
+
+A verifiable retransmission is rescanned from its first record's start
+state, or from the start state as a flagged restart when that record's
+current-generation bit is clear or the direction's stored generation is
+older than the current one (its records then hold states of an older
+image); such a rescan compares only the CRCs. The CRC restarts at every
+record boundary.
+At the end of each covered record its CRC must equal the record's CRC, and
+the DFA state must equal the start state of the next record (the next
+covered one, else the recorded segment that starts where the last one
+ends), or the direction's current state when the last record ends at N. A
+next record that is not current, by the same test, is not compared, and
+where there is neither a next record nor N only the CRC is compared. Any
+mismatch makes the segment ``OVERLAP``. When all compares match, the verdict
+follows the matches of the rescan. A rescan stores nothing: the direction's
+state and records are left as they were.
 
 Alerts
 ------

@@ -10,9 +10,6 @@ Features not built yet
 * Out-of-order segments are not held. A segment beyond N inside the window
   is dropped with ``OOO_TABLE``, because the out-of-order table of ndp_disp is
   not built.
-* Retransmissions are not verified. Every segment with data below N is
-  classed ``OVERLAP``, because rescanning from a record's checkpoint is not
-  built.
 * RST generation is not built. A reset rule drops the packet, closes the flow
   and drops later packets of both directions, but no RST leaves.
 * The aging sweep is not built. The timeout registers exist but no idle flow
@@ -37,6 +34,8 @@ Verification gaps
 * Only the mutants of ndp_flow and ndp_scan (8 of the 30 rows) run in CI,
   because those two units have their own testbenches. The other 22 rows need
   a top-level build per mutant and have not been run.
+* Mutant M28 is waived: its extra loop turn writes an index that the array
+  does not have, which simulation and synthesis both discard.
 * ``test_flow.SignatureMiddleLastTest`` fails in both builds because the
   out-of-order table is not built (listed in ``dv/tests/known_failures.txt``).
 * The model does not predict the hit and miss counters, and random traffic
@@ -64,7 +63,10 @@ Limits of the specification
 * Order is not kept across the moment an untracked (fail-open) flow becomes
   tracked.
 * Where a retransmission covers a record with no following record and does
-  not end at N, only its CRC can be compared.
+  not end at N, only its CRC can be compared, so a forgery with the same
+  CRC-32C passes (``test_retrans.ForgedCrcTest`` shows it).
+* A retransmission of records written before an image load is rescanned
+  from the start state with only its CRCs compared.
 * IPv6 flows of one bucket whose keys differ only in the bits kept in the
   record cost up to four record reads on a miss.
 * Software must not load more images than the generation counts (256) within

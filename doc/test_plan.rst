@@ -62,6 +62,37 @@ Top-level tests
    * - ``test_flow.ReconnectAfterResetRuleTest``
      - a reconnection after a reset rule passes and leaves no block point
        behind (P3, C5)
+   * - ``test_retrans.CoalescedRetransTest``
+     - a retransmission of two recorded segments is verified and forwarded,
+       the same with the second record's bytes changed is ``OVERLAP``, and a
+       retransmitted FIN passes
+   * - ``test_retrans.LostSegmentTest``
+     - ten segments in flight with the first lost, the fast retransmit
+       verified after duplicate ACKs, a resent fifth-or-later segment (no
+       record) ``OVERLAP``, and request and response with pure ACKs between
+       that take no record (R2)
+   * - ``test_retrans.ForgedCrcTest``
+     - a forged retransmission with the record's CRC-32C but another DFA
+       state at the next record is ``OVERLAP``, and one with no next record
+       and not ending at N passes (the limit in the specification) (L1)
+   * - ``test_retrans.SequenceWrapTest``
+     - in-order data, retransmissions, held and out-of-window segments, an
+       ACK past N and an exact RST with sequence numbers across 2^32
+   * - ``test_retrans.RetransAlertTest``
+     - a signature in a retransmission, also one started in the record
+       before it, gives the alert of the original
+   * - ``test_retrans.OverlapPastNTest``
+     - a retransmission running past N is ``OVERLAP``, dropped or sent to
+       the host by the class policy
+   * - ``test_retrans.ImageReloadRetransTest``
+     - after an image load, records written before it rescan from the start
+       state with a restart alert
+   * - ``test_retrans.LongFlightTest``
+     - 146,000 bytes in flight with the first segment lost, whose record
+       lasts until acknowledged and whose resend verifies (P1)
+   * - ``test_retrans.RandomRetransTest``
+     - random resends over four flows, some altered or running past N, with
+       partial ACKs that free record slots out of sequence order
    * - ``test_traffic.RandomMixedTest``, ``RandomV6Test``
      - random traffic of many flows, IPv4 and IPv6, against the model and
        Python's re on the streams rebuilt from egress
@@ -107,13 +138,6 @@ Planned tests
 These cases need parts that are not built yet (see the known issues). Each
 is written against the rule already in the specification.
 
-* Ten segments in flight, the first lost, fast retransmit verified; request
-  and response with pure ACKs; a retransmission of an unrecorded segment
-  (R2).
-* 146,000 bytes in flight with the first segment lost; its record must
-  survive until acknowledged and its resend verify (P1).
-* A coalesced retransmission whose second record differs; a forged-CRC
-  retransmission that changes the boundary state (L1).
 * Held segments under a miss storm in their set (R1), a set fully pinned by
   held segments with at most three ways pinned (L4, P2), D1 late, D2 held,
   then an RST at the end of D2 at several delays (R4), a closed flow's held

@@ -41,6 +41,10 @@ the host only after its verdict. Alerts leave on a 128-bit stream.
   honoured only at N, SYNs on established and closed flows, four
   retransmission records per direction retired by ACKs, and the 64 KB
   per-flow cap.
+- Retransmissions never bypass the scanner: a retransmission of recorded
+  segments is rescanned from its first record's checkpoint, with the CRC-32C
+  and the DFA state compared at every record boundary, and any other overlap
+  is classed as an unverifiable overlap.
 - Work-conserving dispatch of flow directions to the scan engines with a
   byte quantum, the scan part stored before the last verdict and the
   direction released after it.
@@ -55,9 +59,8 @@ the host only after its verdict. Alerts leave on a 128-bit stream.
   loader, which reads a DFA image over AXI4 and writes every table copy at
   once.
 
-Not built yet: holding out-of-order segments, retransmission verification,
-RST generation, the aging sweep and the table swap under traffic
-(`doc/known_issues.rst`).
+Not built yet: holding out-of-order segments, RST generation, the aging
+sweep and the table swap under traffic (`doc/known_issues.rst`).
 
 ## Measured results
 
