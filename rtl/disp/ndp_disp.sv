@@ -294,64 +294,49 @@ module ndp_disp
   end
 
   // SCAN PART LOADS
-  logic                           ld_valid_q;
-  logic [            ENTRY_W-1:0] ld_entry_q;
-  logic                           ld_dir_q;
-  logic [             SLOT_W-1:0] ld_slot_q;
-  logic                           ld_load;
-  logic [            ENGINES-1:0] ld_pick;
-  logic [             SLOT_W-1:0] ld_pick_slot;
-  logic                           ld_tag_ready;
-  logic [             SLOT_W-1:0] ld_tag;
+  logic                                      ld_valid_q;
+  logic [            ENTRY_W-1:0]            ld_entry_q;
+  logic                                      ld_dir_q;
+  logic [             SLOT_W-1:0]            ld_slot_q;
+  logic [              ENTRY_W:0]            ld_req_dir;
+  logic [            ENGINES-1:0][ENTRY_W:0] ld_req;
+  logic                                      ld_tag_ready;
+  logic [             SLOT_W-1:0]            ld_tag;
   /* verilator lint_off UNUSEDSIGNAL */
-  logic                           ld_tag_valid;  // set at every response, checked
-  logic [$clog2(TAG_DEPTH+1)-1:0] ld_tag_count;
+  logic                                      ld_tag_valid;  // set at every response, checked
+  logic [$clog2(TAG_DEPTH+1)-1:0]            ld_tag_count;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  assign ld_load = (!ld_valid_q || sctx.ld_ready) && ld_tag_ready && (|slot_ld_valid);
+  // Pseudo-directions never load or store, so their flag is not carried.
+  always_comb begin
+    for (int e = 0; e < ENGINES; e++) begin
+      ld_req[e] = slot_dir[e][ENTRY_W:0];
+    end
+  end
 
-  ndp_rr_arb #(
-      .N(ENGINES)
-  ) u_ld_arb (
-      .clk    (clk),
-      .rst_n  (rst_n),
-      .req    (slot_ld_valid),
-      .advance(ld_load),
-      .grant  (ld_pick)
+  ndp_disp_pick #(
+      .N     (ENGINES),
+      .SLOT_W(SLOT_W),
+      .WIDTH (ENTRY_W + 1)
+  ) u_ld_pick (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .req      (slot_ld_valid),
+      .req_data (ld_req),
+      .space    (ld_tag_ready),
+      .out_ready(sctx.ld_ready),
+      .grant    (slot_ld_grant),
+      .out_valid(ld_valid_q),
+      .out_data (ld_req_dir),
+      .out_slot (ld_slot_q)
   );
 
-  always_comb begin
-    ld_pick_slot = '0;
-    for (int e = 0; e < ENGINES; e++) begin
-      if (ld_pick[e]) begin
-        ld_pick_slot = SLOT_W'(e);
-      end
-    end
-  end
-
-  assign slot_ld_grant = ld_load ? ld_pick : '0;
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      ld_valid_q <= 1'b0;
-    end else if (ld_load) begin
-      ld_valid_q <= 1'b1;
-    end else if (sctx.ld_ready) begin
-      ld_valid_q <= 1'b0;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (ld_load) begin
-      ld_entry_q <= slot_dir[ld_pick_slot][ENTRY_W:1];
-      ld_dir_q   <= slot_dir[ld_pick_slot][0];
-      ld_slot_q  <= ld_pick_slot;
-    end
-  end
+  assign ld_entry_q = ld_req_dir[ENTRY_W:1];
+  assign ld_dir_q = ld_req_dir[0];
 
   assign sctx.ld_valid = ld_valid_q;
   assign sctx.ld_entry = ld_entry_q;
-  assign sctx.ld_dir   = ld_dir_q;
+  assign sctx.ld_dir = ld_dir_q;
 
   ndp_fifo #(
       .WIDTH(SLOT_W),
@@ -379,56 +364,43 @@ module ndp_disp
   logic                    st_dir_q;
   scan_dir_t               st_data_q;
   logic      [ SLOT_W-1:0] st_slot_q;
-  logic                    st_load;
-  logic      [ENGINES-1:0] st_pick;
-  logic      [ SLOT_W-1:0] st_pick_slot;
+  localparam int ST_REQ_W = ENTRY_W + 1 + $bits(scan_dir_t);
 
-  assign st_load = (!st_valid_q || sctx.st_ready) && (|slot_st_valid);
-
-  ndp_rr_arb #(
-      .N(ENGINES)
-  ) u_st_arb (
-      .clk    (clk),
-      .rst_n  (rst_n),
-      .req    (slot_st_valid),
-      .advance(st_load),
-      .grant  (st_pick)
-  );
+  logic [ ENGINES-1:0][ST_REQ_W-1:0] st_req;
+  logic [ST_REQ_W-1:0]               st_req_q;
+  logic [   ENTRY_W:0]               st_req_dir;
 
   always_comb begin
-    st_pick_slot = '0;
     for (int e = 0; e < ENGINES; e++) begin
-      if (st_pick[e]) begin
-        st_pick_slot = SLOT_W'(e);
-      end
+      st_req[e] = {slot_dir[e][ENTRY_W:0], eng.done_ctx[e]};
     end
   end
 
-  assign slot_st_grant = st_load ? st_pick : '0;
+  ndp_disp_pick #(
+      .N     (ENGINES),
+      .SLOT_W(SLOT_W),
+      .WIDTH (ST_REQ_W)
+  ) u_st_pick (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .req      (slot_st_valid),
+      .req_data (st_req),
+      .space    (1'b1),
+      .out_ready(sctx.st_ready),
+      .grant    (slot_st_grant),
+      .out_valid(st_valid_q),
+      .out_data (st_req_q),
+      .out_slot (st_slot_q)
+  );
 
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      st_valid_q <= 1'b0;
-    end else if (st_load) begin
-      st_valid_q <= 1'b1;
-    end else if (sctx.st_ready) begin
-      st_valid_q <= 1'b0;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (st_load) begin
-      st_entry_q <= slot_dir[st_pick_slot][ENTRY_W:1];
-      st_dir_q   <= slot_dir[st_pick_slot][0];
-      st_data_q  <= eng.done_ctx[st_pick_slot];
-      st_slot_q  <= st_pick_slot;
-    end
-  end
+  assign {st_req_dir, st_data_q} = st_req_q;
+  assign st_entry_q = st_req_dir[ENTRY_W:1];
+  assign st_dir_q = st_req_dir[0];
 
   assign sctx.st_valid = st_valid_q;
   assign sctx.st_entry = st_entry_q;
-  assign sctx.st_dir   = st_dir_q;
-  assign sctx.st_data  = st_data_q;
+  assign sctx.st_dir = st_dir_q;
+  assign sctx.st_data = st_data_q;
 
   always_comb begin
     slot_st_done = '0;
