@@ -47,15 +47,15 @@ Verification gaps
 Timing
 ------
 
-* The large build meets 400 MHz only by the synthesis layout estimate (+26
+* The large build meets 400 MHz only by the synthesis layout estimate (+75
   ps, ``make synth``). With ideal clocks and unbuffered wide nets the MSHR
-  response path of ndp_flow misses by 2,102 ps, the image loader's by
-  1,036 ps, the dispatcher's queue address by 212 ps, and paths in
-  ndp_axi_arb, ndp_tcp and ndp_parse by under 100 ps. Two attempts were made
-  (the second added a register slice on the read data channel). Layout has
-  not been run, so neither figure is confirmed.
+  response path of ndp_flow misses by 2,024 ps, the image loader's by 983 ps,
+  the dispatcher's queue address by 368 ps and a table copy's macro address
+  by 77 ps. Two attempts were made (the second added a register slice on the
+  read data channel). Layout has not been run, so neither figure is
+  confirmed.
 * The write-address select of ``ndp_ram_dp`` sits in the DFA table loop; the
-  loop still closes with +624 ps unbuffered.
+  loop still closes with +698 ps unbuffered.
 * The image loader releases the scan pause one cycle before the generation
   and start state advance; the engines tolerate the skew.
 
