@@ -512,6 +512,18 @@ cell count (cells of accepted packets not yet released).
 * The table-clear command writes every bucket of the current
   ``BUCKET_LOG2`` with zeros and invalidates the cache without write-back. It
   must only be issued while disabled and idle.
+* An error response (SLVERR or DECERR) on any flow-table read or write is a
+  table error. It is counted, sets ``STATUS.table_error`` and
+  ``INT_STATUS.table_error``, and from then on until the next table clear
+  the block treats every lookup that misses the cache as a full table
+  (``POLICY.fail_closed`` decides between untracked and ``TABLE_FULL``).
+  Packets waiting on the failed read take the same outcome. Cached flows go
+  on, and a way whose write-back failed is never read back from DRAM
+  without a flagged restart.
+* Packets of a flow keep their order when it moves from untracked to
+  tracked: a tracked packet is not dispatched while its bucket's
+  pseudo-direction still holds untracked packets that were queued before
+  it.
 
 TCP classes
 -----------
@@ -789,7 +801,8 @@ done.
    * - 0x010
      - ``STATUS``
      - RO
-     - [0] clear busy, [1] load busy, [2] image valid, [3] load error
+     - [0] clear busy, [1] load busy, [2] image valid, [3] load error, [4]
+       table error (until the next table clear)
    * - 0x014
      - ``FREE_CELLS``
      - RO
@@ -797,7 +810,8 @@ done.
    * - 0x018
      - ``INT_STATUS``
      - W1C
-     - [0] load done, [1] clear done, [2] alert lost, [3] load error
+     - [0] load done, [1] clear done, [2] alert lost, [3] load error, [4]
+       table error
    * - 0x01C
      - ``INT_MASK``
      - RW
@@ -860,6 +874,16 @@ done.
      - ``CLASS_HOST``
      - RW
      - [22:0] one bit per reason code, 1 host, 0 drop
+   * - 0x064
+     - ``TIMEOUT_HOLD``
+     - RW
+     - [15:0] ticks a segment may stay in the out-of-order table, reset
+       16'hFFFF
+   * - 0x068
+     - ``SWEEP_INTERVAL``
+     - RW
+     - [15:0] cycles between two bucket visits of the aging sweep, 0 stops
+       the sweep (reset)
    * - 0x080 + 4 *i*
      - ``HASH_KEY[i]``, *i* = 0..9
      - RW
@@ -877,7 +901,9 @@ Counters are 64 bits and count from reset. A snapshot command copies all of
 them at once; reads return the last snapshot. Counter *k*: 0 frames taken, 1
 frames forwarded, 2 frames sent to the host, 3 alerts sent, 4 alerts lost,
 5 restarts, 6 cache hits, 7 misses, 8 + *r* frames dropped with reason *r*,
-32 + *r* frames sent to the host with reason *r*.
+32 + *r* frames sent to the host with reason *r*, 56 flow-table error
+responses, 57 segments taken into the out-of-order table, 58 ways retired
+by the aging sweep, 59 RSTs generated.
 
 The aging timeouts and ``TIME_PRESCALE`` set the last-seen time; the aging
 sweep that uses the timeouts is not built yet.
@@ -972,7 +998,6 @@ built to them.
 Limits
 ------
 
-* Order is not kept across the moment an untracked flow becomes tracked.
 * Where a retransmission covers a record with no following record and does
   not end at N, only its CRC can be compared.
 * Software must not load more images than the generation counter counts

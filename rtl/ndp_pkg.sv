@@ -232,7 +232,8 @@ package ndp_pkg;
     LK_PICKUP     = 3'd2,   // midstream flow taken up with a flagged restart
     LK_UNTRACKED  = 3'd3,   // table full, fail open
     LK_REJECT     = 3'd4,   // midstream or table-full drop/host, see reason
-    LK_RESET_CMD  = 3'd5    // reset-flow command from ndp_act
+    LK_RESET_CMD  = 3'd5,   // reset-flow command from ndp_act
+    LK_REENTRY    = 3'd6    // held segment back from ndp_disp, keeps its pin
   } lk_status_e;
 
   typedef struct packed {
@@ -296,6 +297,9 @@ package ndp_pkg;
     logic                     rec_next;    // a record starts where the last ends
     logic [REC_W-1:0]         rec_next_slot;
     logic                     rec_at_n;    // the last covered record ends at N
+    logic [15:0]              window;      // kept for the re-entry of a held segment
+    logic                     hold;        // out of order: hold in ndp_disp
+    logic                     closes;      // closes the flow: free its held segments
   } job_t;
 
   // ENGINE COMMAND (ndp_disp to one engine)
@@ -409,6 +413,8 @@ package ndp_pkg;
     logic [TIME_W-1:0]                    timeout_est;
     logic [TIME_W-1:0]                    timeout_syn;
     logic [TIME_W-1:0]                    timeout_closed;
+    logic [TIME_W-1:0]                    timeout_hold;
+    logic [15:0]                          sweep_interval; // cycles a bucket, 0 = off
     logic [15:0]                          quantum;      // bytes per service
     logic [GEN_W-1:0]                     generation;
     logic [STATE_W-1:0]                   start_state;
@@ -428,6 +434,10 @@ package ndp_pkg;
     logic               restart;
     logic               miss;
     logic               hit;
+    logic               table_error;  // error response on a flow-table access
+    logic               held;         // segment taken into the out-of-order table
+    logic               aged;         // way retired by the aging sweep
+    logic               rst_sent;     // RST generated
   } event_t;
 
   // IMAGE FORMAT (beats of 64 bytes from the image base)

@@ -28,7 +28,9 @@ module ndp_act
     output logic                     host_evt,
     output reason_e                  host_reason,
     output logic                     alert_evt,
-    output logic                     alert_lost_evt
+    output logic                     alert_lost_evt,
+           ndp_hs_if.dst             disp_cmd,
+    output logic                     rst_sent_evt
 );
 
   localparam int SOURCES = 3;
@@ -588,5 +590,9 @@ module ndp_act
       end
     end
   end
+
+  // DISPATCHER DROPS AND RST GENERATION (not built)
+  assign disp_cmd.ready = 1'b0;
+  assign rst_sent_evt   = 1'b0;
 
 endmodule

@@ -9,7 +9,10 @@ module ndp_disp
           ndp_hs_if.dst   job,
           ndp_ptab_if.src ptab,
           ndp_sctx_if.src sctx,
-          ndp_eng_if.disp eng
+          ndp_eng_if.disp eng,
+          ndp_hs_if.src   reentry,
+          ndp_hs_if.src   disp_cmd,
+    output logic          held_evt
 );
 
   localparam int WR_FIFO_DEPTH = 8;
@@ -446,5 +449,12 @@ module ndp_disp
         .release_dir  (eng.release_dir[e])
     );
   end
+
+  // OUT-OF-ORDER TABLE (not built: nothing is held)
+  assign reentry.valid  = 1'b0;
+  assign reentry.data   = '0;
+  assign disp_cmd.valid = 1'b0;
+  assign disp_cmd.data  = '0;
+  assign held_evt       = 1'b0;
 
 endmodule

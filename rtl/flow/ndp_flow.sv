@@ -19,7 +19,11 @@ module ndp_flow
     output logic                          fill_valid,
     output fill_t                         fill,
     output logic                          hit_evt,
-    output logic                          miss_evt
+    output logic                          miss_evt,
+           ndp_hs_if.dst                  reentry,
+    output logic                          table_error,
+    output logic                          table_error_evt,
+    output logic                          aged_evt
 );
 
   // HASH TO SET PIPELINE
@@ -337,5 +341,11 @@ module ndp_flow
       .bid         (axi.bid),
       .bready      (axi.bready)
   );
+
+  // HELD SEGMENT RE-ENTRY AND TABLE ERRORS (not built)
+  assign reentry.ready   = 1'b0;
+  assign table_error     = 1'b0;
+  assign table_error_evt = 1'b0;
+  assign aged_evt        = 1'b0;
 
 endmodule

@@ -15,11 +15,15 @@ interface ndp_tab_if (
 
   logic              pause_req;
   logic              paused;       // every engine idle or at a byte boundary
+  /* verilator lint_off UNUSEDSIGNAL */
+  // The engine array does not double-buffer its small tables yet.
+  logic              swap;         // while paused: the loaded small tables become active
+  /* verilator lint_on UNUSEDSIGNAL */
 
   modport loader (output wr_valid, output wr_sel, output wr_index, output wr_data,
-                  output pause_req, input paused);
+                  output pause_req, output swap, input paused);
   modport scan (input wr_valid, input wr_sel, input wr_index, input wr_data,
-                input pause_req, output paused);
+                input pause_req, input swap, output paused);
   modport mon (input wr_valid, input wr_sel, input wr_index, input wr_data,
-               input pause_req, input paused);
+               input pause_req, input swap, input paused);
 endinterface

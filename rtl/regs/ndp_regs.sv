@@ -18,6 +18,7 @@ module ndp_regs
     input  logic              clear_busy,
     input  logic   [CELL_W:0] free_cells,
     input  event_t            evt,
+    input  logic              table_error,
     output logic              irq
 );
 
@@ -54,7 +55,8 @@ module ndp_regs
 
   localparam int HASH_WORDS = 10;
   localparam int CLASS_BITS = int'(RSN_RESET_FLOW) + 1;  // reasons with a policy bit
-  localparam int COUNTERS = 8 + 2 * REASONS;
+  localparam int CNT_EXTRA = 8 + 2 * REASONS;
+  localparam int COUNTERS = CNT_EXTRA + 4;
   localparam int CNT_IDX_W = 6;
   localparam int CNT_DROP = 8;
   localparam int CNT_HOST = 32;
@@ -334,6 +336,10 @@ module ndp_regs
     count_inc[5] = evt_q.restart;
     count_inc[6] = evt_q.hit;
     count_inc[7] = evt_q.miss;
+    count_inc[CNT_EXTRA]   = evt_q.table_error;
+    count_inc[CNT_EXTRA+1] = evt_q.held;
+    count_inc[CNT_EXTRA+2] = evt_q.aged;
+    count_inc[CNT_EXTRA+3] = evt_q.rst_sent;
     for (int reason = 0; reason < REASONS; reason++) begin
       count_inc[CNT_DROP+reason] = evt_q.drop && (evt_q.drop_reason == reason_e'(reason));
       count_inc[CNT_HOST+reason] = evt_q.host && (evt_q.host_reason == reason_e'(reason));
@@ -370,7 +376,7 @@ module ndp_regs
       A_ID:             rd_value = ID_VALUE;
       A_BUILD:          rd_value = {15'd0, SMALL, 8'(MSHRS), 8'(ENGINES)};
       A_CTRL:           rd_value = 32'(enable);
-      A_STATUS:         rd_value = {28'd0, load_error, image_valid, load_busy, clear_busy};
+      A_STATUS:         rd_value = {27'd0, table_error, load_error, image_valid, load_busy, clear_busy};
       A_FREE_CELLS:     rd_value = 32'(free_cells);
       A_INT_STATUS:     rd_value = 32'(int_status);
       A_INT_MASK:       rd_value = 32'(int_mask);
@@ -479,6 +485,8 @@ module ndp_regs
     cfg.timeout_est    = timeout_est;
     cfg.timeout_syn    = timeout_syn;
     cfg.timeout_closed = timeout_closed;
+    cfg.timeout_hold   = TIME_RESET;
+    cfg.sweep_interval = '0;
     cfg.quantum        = quantum;
     cfg.generation     = generation;
     cfg.start_state    = start_state;

@@ -179,6 +179,7 @@ module ndp_regs_loader
   end
 
   // TABLE WRITES
+  assign tab.swap   = 1'b0;
   assign write_go   = (state == LD_RUN) && tab.pause_req && tab.paused && stage_valid;
   assign last_write = write_go && (written == limit - BEAT_W'(2));
   assign stage_pop  = write_go || (state == LD_DRAIN);

@@ -124,6 +124,8 @@ module ndp_top
   ndp_hs_if #(.T(pin_rel_t))          pin_rel (.clk(clk), .rst_n(rst_n));
   ndp_hs_if #(.T(reset_cmd_t))        reset_cmd (.clk(clk), .rst_n(rst_n));
   ndp_hs_if #(.T(logic [CELL_W-1:0])) free (.clk(clk), .rst_n(rst_n));
+  ndp_hs_if #(.T(job_t))              reentry (.clk(clk), .rst_n(rst_n));
+  ndp_hs_if #(.T(frame_cmd_t))        disp_cmd (.clk(clk), .rst_n(rst_n));
 
   // FLAT PORTS TO INTERFACES
   assign rx_s.tvalid         = s_axis_rx_tvalid;
@@ -212,6 +214,11 @@ module ndp_top
   logic [CELL_W:0]   free_cells;
   logic              fill_valid;
   fill_t             fill;
+  logic              table_error;
+  logic              table_error_evt;
+  logic              aged_evt;
+  logic              held_evt;
+  logic              rst_sent_evt;
 
   ndp_parse u_parse (
     .clk         (clk),
@@ -253,7 +260,11 @@ module ndp_top
     .fill_valid (fill_valid),
     .fill       (fill),
     .hit_evt    (hit_evt),
-    .miss_evt   (miss_evt)
+    .miss_evt   (miss_evt),
+    .reentry    (reentry),
+    .table_error(table_error),
+    .table_error_evt(table_error_evt),
+    .aged_evt   (aged_evt)
   );
 
   ndp_tcp u_tcp (
@@ -267,13 +278,16 @@ module ndp_top
   );
 
   ndp_disp u_disp (
-    .clk  (clk),
-    .rst_n(rst_n),
-    .cfg  (cfg),
-    .job  (job),
-    .ptab (ptab),
-    .sctx (sctx),
-    .eng  (eng)
+    .clk     (clk),
+    .rst_n   (rst_n),
+    .cfg     (cfg),
+    .job     (job),
+    .ptab    (ptab),
+    .sctx    (sctx),
+    .eng     (eng),
+    .reentry (reentry),
+    .disp_cmd(disp_cmd),
+    .held_evt(held_evt)
   );
 
   ndp_scan u_scan (
@@ -311,7 +325,9 @@ module ndp_top
     .host_evt      (host_evt),
     .host_reason   (host_reason),
     .alert_evt     (alert_evt),
-    .alert_lost_evt(alert_lost_evt)
+    .alert_lost_evt(alert_lost_evt),
+    .disp_cmd      (disp_cmd),
+    .rst_sent_evt  (rst_sent_evt)
   );
 
   ndp_regs u_regs (
@@ -327,6 +343,7 @@ module ndp_top
     .clear_busy (clear_busy),
     .free_cells (free_cells),
     .evt        (evt),
+    .table_error(table_error),
     .irq        (irq)
   );
 
@@ -353,6 +370,10 @@ module ndp_top
     evt.restart     = restart_evt;
     evt.miss        = miss_evt;
     evt.hit         = hit_evt;
+    evt.table_error = table_error_evt;
+    evt.held        = held_evt;
+    evt.aged        = aged_evt;
+    evt.rst_sent    = rst_sent_evt;
   end
 
 endmodule
