@@ -481,6 +481,17 @@ package ndp_pkg;
     return (a == b) || seq_lt(a, b);
   endfunction
 
+  // index of the set bit of a one-hot vector, zero-extended to 64 bits by
+  // the caller; an OR tree, so it costs no priority chain
+  function automatic logic [5:0] onehot_index(input logic [63:0] onehot);
+    logic [5:0] index;
+    index = '0;
+    for (int bit_pos = 0; bit_pos < 64; bit_pos++) begin
+      index |= {6{onehot[bit_pos]}} & 6'(bit_pos);
+    end
+    return index;
+  endfunction
+
   /* verilator lint_on UNUSEDSIGNAL */
 
 endpackage
