@@ -51,6 +51,7 @@ rtl/act/ndp_act.sv
 rtl/act/ndp_act_alert.sv
 rtl/act/ndp_act_egress.sv
 rtl/act/ndp_act_hdr.sv
+rtl/act/ndp_act_rst.sv
 rtl/act/ndp_act_segend.sv
 rtl/regs/ndp_regs.sv
 rtl/regs/ndp_regs_loader.sv

@@ -40,6 +40,7 @@ module ndp_act
   localparam int PIN_DEPTH = 4;
   localparam int DROP_DEPTH = 4;
   localparam int HDR_DEPTH = 4;
+  localparam int RST_DEPTH = 4;
   localparam int PIN_CNT_W = $clog2(PIN_DEPTH + 1);
   localparam int DROP_CNT_W = $clog2(DROP_DEPTH + 1);
   localparam logic [PIN_CNT_W-1:0] PIN_FULL = PIN_CNT_W'(PIN_DEPTH);
@@ -72,6 +73,7 @@ module ndp_act
     logic                     dir;
     logic                     fin;
     logic [31:0]              seq;
+    logic [31:0]              ack;
     logic [LEN_W-1:0]         pay_len;
     logic [31:0]              seg_end;
     logic                     restart_alert;
@@ -138,6 +140,18 @@ module ndp_act
   logic                           hdr_rec_valid;
   logic       [    ADDR_BITS-1:0] hdr_addr;
   logic       [    PORT_BITS-1:0] hdr_ports;
+  logic       [            159:0] hdr_l2;
+  logic                           rst_ready;
+  logic                           ends_valid;
+  logic       [              1:0] ends_flags;
+  logic       [             63:0] ends_seq;
+  logic                           rst_beat_valid;
+  logic                           rst_beat_ready;
+  logic       [       DATA_W-1:0] rst_beat_data;
+  logic       [       KEEP_W-1:0] rst_beat_keep;
+  logic                           rst_beat_last;
+  logic                           rst_beat_final;
+  logic       [              7:0] rst_beat_user;
   logic                           egress_ready;
   logic                           drop_ready;
   logic                           pin_ready;
@@ -198,6 +212,7 @@ module ndp_act
     verdict_item.dir = verdict_in.job.dir;
     verdict_item.fin = verdict_in.job.flags[TCP_FIN];
     verdict_item.seq = verdict_in.job.seq;
+    verdict_item.ack = verdict_in.job.ack;
     verdict_item.pay_len = verdict_in.job.pay_len;
     verdict_item.restart_alert = verdict_in.restarted && (verdict_in.job.kind != SK_RESTART);
     verdict_item.n_match = (verdict_in.n_match > MATCH_LIMIT) ? MATCH_LIMIT : verdict_in.n_match;
@@ -256,9 +271,9 @@ module ndp_act
   end
 
   // PICK STAGE
-  // A frame with match alerts has its header read requested here, two stages
-  // ahead of the commit that needs it.
-  assign pick_hdr   = pick.from_verdict && (pick.n_match != '0);
+  // A frame with match alerts or a reset has its header read requested here,
+  // two stages ahead of the commit that needs it.
+  assign pick_hdr   = pick.from_verdict && ((pick.n_match != '0) || pick.reset_rule);
   assign pick_go    = pick_valid && look_ready && (!pick_hdr || pick_hdr_sent || hdr_job_ready);
   assign pick_ready = !pick_valid || pick_go;
 
@@ -349,7 +364,7 @@ module ndp_act
     end
   end
 
-  assign commit_hdr = commit.from_verdict && (commit.n_match != '0);
+  assign commit_hdr = commit.from_verdict && ((commit.n_match != '0) || commit.reset_rule);
   assign commit_alert = (commit.n_match != '0) || commit.restart_alert;
   assign alert_records = commit.n_match + 3'(commit.restart_alert);
   assign seg_update = commit.tracked && (fate == FATE_FORWARD);
@@ -357,10 +372,11 @@ module ndp_act
   // COMMIT STAGE
   // Every effect of a decision takes place in one cycle, once each queue it
   // needs has room. A reset command must be taken before the pin is released,
-  // so the commit waits for it.
+  // so the commit waits for it. A reset also needs room for its RST request,
+  // its marker in the egress queue and its read of the segment ends.
   assign commit_fire = commit_valid &&
                        (!commit_hdr || hdr_rec_valid) &&
-                       (!send_reset || commit_rst_sent) &&
+                       (!send_reset || (commit_rst_sent && rst_ready && egress_ready && seg_ready)) &&
                        (!commit.pinned || pin_ready) &&
                        ((fate == FATE_DROP) ? drop_ready : egress_ready) &&
                        (!seg_update || seg_ready);
@@ -455,7 +471,8 @@ module ndp_act
       .rec_valid (hdr_rec_valid),
       .rec_ready (commit_fire && commit_hdr),
       .rec_addr  (hdr_addr),
-      .rec_ports (hdr_ports)
+      .rec_ports (hdr_ports),
+      .rec_l2    (hdr_l2)
   );
 
   // SEGMENT ENDS
@@ -464,31 +481,73 @@ module ndp_act
       .rst_n     (rst_n),
       .fill_valid(fill_valid),
       .fill      (fill),
-      .upd_valid (commit_fire && seg_update),
+      .upd_valid (commit_fire && (seg_update || send_reset)),
       .upd_ready (seg_ready),
       .upd_entry (commit.entry),
       .upd_dir   (commit.dir),
       .upd_end   (commit.seg_end),
-      .upd_fresh (commit.fresh)
+      .upd_fresh (commit.fresh),
+      .upd_read  (send_reset),
+      .ends_valid(ends_valid),
+      .ends_flags(ends_flags),
+      .ends_seq  (ends_seq)
+  );
+
+  // RST GENERATION
+  ndp_act_rst #(
+      .DEPTH(RST_DEPTH)
+  ) u_rst (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .req_valid (commit_fire && send_reset),
+      .req_ready (rst_ready),
+      .req_dir   (commit.dir),
+      .req_port  (commit.port),
+      .req_is_v6 (commit.is_v6),
+      .req_l3_off(commit.l3_off),
+      .req_l2    (hdr_l2),
+      .req_addr  (hdr_addr),
+      .req_ports (hdr_ports),
+      .req_seq   (commit.seq),
+      .req_ack   (commit.ack),
+      .end_valid (ends_valid),
+      .end_flags (ends_flags),
+      .end_seq   (ends_seq),
+      .beat_valid(rst_beat_valid),
+      .beat_ready(rst_beat_ready),
+      .beat_data (rst_beat_data),
+      .beat_keep (rst_beat_keep),
+      .beat_last (rst_beat_last),
+      .beat_final(rst_beat_final),
+      .beat_user (rst_beat_user)
   );
 
   // EGRESS
   ndp_act_egress u_egress (
       .clk         (clk),
       .rst_n       (rst_n),
-      .in_valid    (commit_fire && (fate != FATE_DROP)),
+      .in_valid    (commit_fire && ((fate != FATE_DROP) || send_reset)),
       .in_ready    (egress_ready),
       .in_handle   (commit.handle),
       .in_frame_len(commit.frame_len),
       .in_host     (fate == FATE_HOST),
       .in_user     (egress_user),
+      .in_rst      (send_reset),
       .rd          (egress_rd),
+      .rst_valid   (rst_beat_valid),
+      .rst_ready   (rst_beat_ready),
+      .rst_data    (rst_beat_data),
+      .rst_keep    (rst_beat_keep),
+      .rst_last    (rst_beat_last),
+      .rst_final   (rst_beat_final),
+      .rst_user    (rst_beat_user),
       .tx          (tx),
       .free_valid  (egress_free_valid),
       .free_ready  (free_load && free_grant[1]),
       .free_handle (egress_free_handle),
       .tx_frame_evt(tx_frame_evt),
-      .tx_host_evt (tx_host_evt)
+      .tx_host_evt (tx_host_evt),
+      .rst_sent_evt(rst_sent_evt)
   );
 
   // DROPPED CHAINS
@@ -591,8 +650,7 @@ module ndp_act
     end
   end
 
-  // DISPATCHER DROPS AND RST GENERATION (not built)
+  // DISPATCHER DROPS (not built)
   assign disp_cmd.ready = 1'b0;
-  assign rst_sent_evt   = 1'b0;
 
 endmodule

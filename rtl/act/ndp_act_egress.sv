@@ -14,13 +14,22 @@ module ndp_act_egress
     input  logic              [ LEN_W-1:0] in_frame_len,
     input  logic                           in_host,
     input  logic              [       7:0] in_user,
+    input  logic                           in_rst,        // RST marker: the builder's next request
            ndp_pbuf_rd_if.src              rd,
+    input  logic                           rst_valid,
+    output logic                           rst_ready,
+    input  logic              [DATA_W-1:0] rst_data,
+    input  logic              [KEEP_W-1:0] rst_keep,
+    input  logic                           rst_last,
+    input  logic                           rst_final,
+    input  logic              [       7:0] rst_user,
            ndp_axis_if.src                 tx,
     output logic                           free_valid,
     input  logic                           free_ready,
     output logic              [CELL_W-1:0] free_handle,
     output logic                           tx_frame_evt,
-    output logic                           tx_host_evt
+    output logic                           tx_host_evt,
+    output logic                           rst_sent_evt
 );
 
   localparam int TAIL_W = $clog2(KEEP_W);
@@ -37,9 +46,11 @@ module ndp_act_egress
     logic [LEN_W-1:0]  frame_len;
     logic              host;
     logic [7:0]        user;
+    logic              rst;
   } frame_t;
 
   typedef struct packed {
+    logic              rst;
     logic              last;
     logic [TAIL_W-1:0] tail;    // bytes in the last beat, 0 for 64
     logic              host;
@@ -51,6 +62,7 @@ module ndp_act_egress
   frame_t                  queue_head;
   logic                    queue_valid;
   logic                    queue_take;
+  logic                    marker_take;
 
   logic                    cur_valid;
   logic   [    CELL_W-1:0] cur_cell;
@@ -71,6 +83,11 @@ module ndp_act_egress
 
   meta_t                   meta_in;
   meta_t                   meta_head;
+  logic                    meta_valid;
+  logic                    meta_push;
+  logic                    meta_pop;
+  logic                    data_load;
+  logic                    rst_load;
   logic   [META_CNT_W-1:0] meta_count;
   logic                    data_valid;
   logic   [    DATA_W-1:0] data_head;
@@ -82,13 +99,20 @@ module ndp_act_egress
   logic   [    DATA_W-1:0] out_data;
   logic   [    KEEP_W-1:0] out_keep;
   logic                    out_last;
+  logic                    out_rst;
   logic                    out_host;
   logic   [           7:0] out_user;
   logic   [    CELL_W-1:0] out_handle;
   logic                    out_take;
 
   // EGRESS QUEUE
-  assign queue_in = '{handle: in_handle, frame_len: in_frame_len, host: in_host, user: in_user};
+  assign queue_in = '{
+          handle: in_handle,
+          frame_len: in_frame_len,
+          host: in_host,
+          user: in_user,
+          rst: in_rst
+      };
 
   /* verilator lint_off PINCONNECTEMPTY */
   ndp_fifo #(
@@ -128,7 +152,13 @@ module ndp_act_egress
   assign rd.req_beat = cur_beat;
   assign rd.req_tag = (cur_beat == 2'd0) && (cur_left > CELL_BEATS);
   assign issue = rd.req_valid && rd.req_ready;
-  assign queue_take = queue_valid && (!cur_valid || (issue && issue_last));
+
+  // An RST marker reads nothing. It takes one metadata entry, in the cycle
+  // after the previous frame's last request, and holds its place in the
+  // order of beats.
+  assign marker_take = queue_valid && queue_head.rst && !cur_valid && (meta_count != META_FULL);
+  assign queue_take = queue_head.rst ? marker_take :
+                      queue_valid && (!cur_valid || (issue && issue_last));
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -136,7 +166,7 @@ module ndp_act_egress
       cell_known <= 1'b0;
       next_known <= 1'b0;
     end else begin
-      if (queue_take) begin
+      if (queue_take && !queue_head.rst) begin
         cur_valid  <= 1'b1;
         cell_known <= 1'b1;
         next_known <= 1'b0;
@@ -156,7 +186,7 @@ module ndp_act_egress
   end
 
   always_ff @(posedge clk) begin
-    if (queue_take) begin
+    if (queue_take && !queue_head.rst) begin
       cur_cell   <= queue_head.handle;
       cur_beat   <= 2'd0;
       cur_left   <= head_beats;
@@ -187,7 +217,9 @@ module ndp_act_egress
   // Metadata is queued at the request and data at the response, in the same
   // order. The metadata count is the credit that keeps the data queue from
   // overflowing, since responses cannot be held back.
+  assign meta_push = issue || marker_take;
   assign meta_in = '{
+          rst: marker_take,
           last: issue_last,
           tail: cur_tail,
           host: cur_host,
@@ -202,11 +234,11 @@ module ndp_act_egress
   ) u_meta (
       .clk      (clk),
       .rst_n    (rst_n),
-      .in_valid (issue),
+      .in_valid (meta_push),
       .in_ready (),
       .in_data  (meta_in),
-      .out_valid(),
-      .out_ready(out_load),
+      .out_valid(meta_valid),
+      .out_ready(meta_pop),
       .out_data (meta_head),
       .count    (meta_count)
   );
@@ -221,7 +253,7 @@ module ndp_act_egress
       .in_ready (),
       .in_data  (rd.rsp_data),
       .out_valid(data_valid),
-      .out_ready(out_load),
+      .out_ready(data_load),
       .out_data (data_head),
       .count    ()
   );
@@ -229,10 +261,16 @@ module ndp_act_egress
 
   // OUTPUT REGISTER
   // A last beat enters only if the free queue has room for its handle, so the
-  // handle can be queued in the cycle the beat is taken.
+  // handle can be queued in the cycle the beat is taken. Under an RST marker
+  // the beats come from the RST builder until its request ends.
   assign out_take = out_valid && tx.tready;
   assign out_free_room = ({1'b0, free_count} + (FREE_CNT_W + 1)'(out_valid && out_last)) < FREE_FULL;
-  assign out_load = data_valid && (!out_valid || tx.tready) && (!meta_head.last || out_free_room);
+  assign data_load = meta_valid && !meta_head.rst && data_valid && (!out_valid || tx.tready) &&
+                     (!meta_head.last || out_free_room);
+  assign rst_load = meta_valid && meta_head.rst && rst_valid && (!out_valid || tx.tready);
+  assign out_load = data_load || rst_load;
+  assign meta_pop = data_load || (rst_load && rst_final);
+  assign rst_ready = rst_load;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -245,9 +283,17 @@ module ndp_act_egress
   end
 
   always_ff @(posedge clk) begin
-    if (out_load) begin
+    if (rst_load) begin
+      out_data <= rst_data;
+      out_last <= rst_last;
+      out_rst  <= 1'b1;
+      out_host <= 1'b0;
+      out_user <= rst_user;
+      out_keep <= rst_keep;
+    end else if (data_load) begin
       out_data   <= data_head;
       out_last   <= meta_head.last;
+      out_rst    <= 1'b0;
       out_host   <= meta_head.host;
       out_user   <= meta_head.user;
       out_handle <= meta_head.handle;
@@ -274,7 +320,7 @@ module ndp_act_egress
   ) u_free (
       .clk      (clk),
       .rst_n    (rst_n),
-      .in_valid (out_take && out_last),
+      .in_valid (out_take && out_last && !out_rst),
       .in_ready (),
       .in_data  (out_handle),
       .out_valid(free_valid),
@@ -289,9 +335,11 @@ module ndp_act_egress
     if (!rst_n) begin
       tx_frame_evt <= 1'b0;
       tx_host_evt  <= 1'b0;
+      rst_sent_evt <= 1'b0;
     end else begin
-      tx_frame_evt <= out_take && out_last && !out_host;
+      tx_frame_evt <= out_take && out_last && !out_host && !out_rst;
       tx_host_evt  <= out_take && out_last && out_host;
+      rst_sent_evt <= out_take && out_last && out_rst;
     end
   end
 

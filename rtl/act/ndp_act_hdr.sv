@@ -4,7 +4,8 @@ module ndp_act_hdr
 #(
     parameter int DEPTH      = 4,
     parameter int ADDR_BYTES = 32,  // IPv6 source and destination
-    parameter int PORT_BYTES = 4
+    parameter int PORT_BYTES = 4,
+    parameter int L2_BYTES   = 20   // MAC addresses and two VLAN tags
 ) (
     input  logic                                 clk,
     input  logic                                 rst_n,
@@ -18,7 +19,8 @@ module ndp_act_hdr
     output logic                                 rec_valid,
     input  logic                                 rec_ready,
     output logic              [ADDR_BYTES*8-1:0] rec_addr,    // from l3_off + 8, first byte on top
-    output logic              [PORT_BYTES*8-1:0] rec_ports    // from l4_off, first byte on top
+    output logic              [PORT_BYTES*8-1:0] rec_ports,   // from l4_off, first byte on top
+    output logic              [  L2_BYTES*8-1:0] rec_l2       // frame byte i at [8i+7:8i]
 );
 
   localparam int POS_W = OFF_W + 1;
@@ -32,7 +34,7 @@ module ndp_act_hdr
   localparam logic [POS_W:0] PORT_LAST = (POS_W + 1)'(PORT_BYTES - 1);
   localparam logic [POS_W:0] CELL_END = (POS_W + 1)'(CELL_BYTES);
   localparam logic [COUNT_W-1:0] FULL = COUNT_W'(DEPTH);
-  localparam int RECORD_BITS = ADDR_BYTES * 8 + PORT_BYTES * 8;
+  localparam int RECORD_BITS = ADDR_BYTES * 8 + PORT_BYTES * 8 + L2_BYTES * 8;
 
   typedef struct packed {
     logic [CELL_W-1:0] handle;
@@ -69,6 +71,8 @@ module ndp_act_hdr
   logic   [ ADDR_BYTES-1:0][7:0] addr_next;
   logic   [ PORT_BYTES-1:0][7:0] port_hold;
   logic   [ PORT_BYTES-1:0][7:0] port_next;
+  logic   [ L2_BYTES*8-1:0]      l2_hold;
+  logic   [ L2_BYTES*8-1:0]      l2_next;
   logic   [RECORD_BITS-1:0]      rec_in;
   logic   [RECORD_BITS-1:0]      rec_out;
 
@@ -211,10 +215,15 @@ module ndp_act_hdr
     end
   end
 
+  // The Ethernet header always sits in beat 0, which every job reads because
+  // the IP addresses end within it.
+  assign l2_next = (fill_beat == '0) ? rsp_data_q[L2_BYTES*8-1:0] : l2_hold;
+
   always_ff @(posedge clk) begin
     if (rsp_valid_q) begin
       addr_hold <= addr_next;
       port_hold <= port_next;
+      l2_hold   <= l2_next;
     end
   end
 
@@ -233,8 +242,9 @@ module ndp_act_hdr
       rec_in[RECORD_BITS-8-8*i+:8] = addr_next[i];
     end
     for (int j = 0; j < PORT_BYTES; j++) begin
-      rec_in[PORT_BYTES*8-8-8*j+:8] = port_next[j];
+      rec_in[L2_BYTES*8+PORT_BYTES*8-8-8*j+:8] = port_next[j];
     end
+    rec_in[L2_BYTES*8-1:0] = l2_next;
   end
 
   /* verilator lint_off PINCONNECTEMPTY */
@@ -254,6 +264,6 @@ module ndp_act_hdr
   );
   /* verilator lint_on PINCONNECTEMPTY */
 
-  assign {rec_addr, rec_ports} = rec_out;
+  assign {rec_addr, rec_ports, rec_l2} = rec_out;
 
 endmodule

@@ -13,7 +13,11 @@ module ndp_act_segend
     input  logic  [ENTRY_W-1:0] upd_entry,
     input  logic                upd_dir,
     input  logic  [       31:0] upd_end,
-    input  logic                upd_fresh    // new connection: load, do not compare
+    input  logic                upd_fresh,   // new connection: load, do not compare
+    input  logic                upd_read,    // reset request: read both ends, write nothing
+    output logic                ends_valid,
+    output logic  [        1:0] ends_flags,
+    output logic  [       63:0] ends_seq     // direction 1 on top
 );
 
   typedef struct packed {
@@ -21,6 +25,7 @@ module ndp_act_segend
     logic               dir;
     logic [31:0]        seg_end;
     logic               fresh;
+    logic               read;
   } upd_t;
 
   typedef struct packed {
@@ -28,31 +33,37 @@ module ndp_act_segend
     logic [1:0][31:0] seg_end;
   } word_t;
 
-  upd_t                upd_in;
-  upd_t                head;
-  logic                head_valid;
-  logic                head_take;
+  upd_t                      upd_in;
+  upd_t                      head;
+  logic                      head_valid;
+  logic                      head_take;
 
-  logic                stage_valid;
-  logic                stage_first;
-  upd_t                stage;
-  word_t               stage_old;
-  word_t               old_word;
-  word_t               new_word;
-  logic                stage_hit;
-  logic                stage_write;
-  logic                stage_done;
+  logic                      stage_valid;
+  logic                      stage_first;
+  upd_t                      stage;
+  word_t                     stage_old;
+  word_t                     old_word;
+  word_t                     new_word;
+  logic                      stage_hit;
+  logic                      stage_write;
+  logic                      stage_done;
 
-  logic                ram_we;
-  logic  [ENTRY_W-1:0] ram_waddr;
-  word_t               ram_wdata;
+  logic                      ram_we;
+  logic  [      ENTRY_W-1:0] ram_waddr;
+  word_t                     ram_wdata;
   logic  [$bits(word_t)-1:0] ram_rdata;
-  logic                last_we;
-  logic  [ENTRY_W-1:0] last_waddr;
-  word_t               last_wdata;
+  logic                      last_we;
+  logic  [      ENTRY_W-1:0] last_waddr;
+  word_t                     last_wdata;
 
   // UPDATE QUEUE
-  assign upd_in = '{entry: upd_entry, dir: upd_dir, seg_end: upd_end, fresh: upd_fresh};
+  assign upd_in = '{
+          entry: upd_entry,
+          dir: upd_dir,
+          seg_end: upd_end,
+          fresh: upd_fresh,
+          read: upd_read
+      };
 
   /* verilator lint_off PINCONNECTEMPTY */
   ndp_fifo #(
@@ -74,9 +85,11 @@ module ndp_act_segend
   // READ-MODIFY-WRITE
   // A fill owns the write port in its cycle and the update waits. A fill of
   // the update's own entry brings in a new occupant, so the update is dropped.
+  // A read passes through the same queue, so it sees every earlier update and
+  // none of the later ones.
   assign stage_hit   = fill_valid && (fill.entry == stage.entry);
-  assign stage_write = stage_valid && !fill_valid;
-  assign stage_done  = stage_valid && (!fill_valid || stage_hit);
+  assign stage_write = stage_valid && !stage.read && !fill_valid;
+  assign stage_done  = stage_valid && (stage.read || !fill_valid || stage_hit);
   assign head_take   = head_valid && (!stage_valid || stage_done);
 
   // The word read in the previous cycle misses a write made in that cycle.
@@ -92,8 +105,9 @@ module ndp_act_segend
     if (stage.fresh) begin
       new_word.valid = '0;
     end
-    if (stage.fresh || !old_word.valid[stage.dir]
-        || seq_lt(old_word.seg_end[stage.dir], stage.seg_end)) begin
+    if (stage.fresh || !old_word.valid[stage.dir] || seq_lt(
+            old_word.seg_end[stage.dir], stage.seg_end
+        )) begin
       new_word.valid[stage.dir]   = 1'b1;
       new_word.seg_end[stage.dir] = stage.seg_end;
     end
@@ -119,6 +133,22 @@ module ndp_act_segend
     end
     if (stage_valid) begin
       stage_old <= old_word;
+    end
+  end
+
+  // READ RESULT
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      ends_valid <= 1'b0;
+    end else begin
+      ends_valid <= stage_valid && stage.read;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (stage_valid && stage.read) begin
+      ends_flags <= old_word.valid;
+      ends_seq   <= old_word.seg_end;
     end
   end
 
