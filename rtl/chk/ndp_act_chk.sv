@@ -2,7 +2,8 @@
 module ndp_act_chk
   import ndp_pkg::*;
 #(
-    parameter int LOST_W = 8
+    parameter int LOST_W    = 8,
+    parameter int RST_DEPTH = 4
 ) (
     input logic clk,
     input logic rst_n,
@@ -48,8 +49,33 @@ module ndp_act_chk
     input logic              host_evt,
     input logic              tx_frame_evt,
     input logic              tx_host_evt,
-    input logic [LOST_W-1:0] lost_count
+    input logic [LOST_W-1:0] lost_count,
+
+    input logic                           commit_flag,
+    input logic                           commit_fresh,
+    input logic                           rst_req_valid,
+    input logic                           rst_req_ready,
+    input logic [$clog2(RST_DEPTH+1)-1:0] rst_req_count,
+    input logic                           rst_end_valid,
+    input logic [$clog2(RST_DEPTH+1)-1:0] rst_end_count,
+    input logic                           tx_rst
 );
+
+  localparam int KEEP_CNT_W = $clog2(KEEP_W + 1);
+  localparam logic [$clog2(RST_DEPTH+1)-1:0] RST_FULL = ($clog2(RST_DEPTH + 1))'(RST_DEPTH);
+
+  logic                  rst_second_beat;
+  logic [KEEP_CNT_W-1:0] tx_bytes;
+
+  assign tx_bytes = KEEP_CNT_W'($countones(tx_keep));
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      rst_second_beat <= 1'b0;
+    end else if (tx_valid && tx_ready && tx_rst) begin
+      rst_second_beat <= !tx_last;
+    end
+  end
 
   // OUTPUT CHANNELS
   ndp_chk_hs #(
@@ -150,6 +176,45 @@ module ndp_act_chk
   a_tx_event_once :
   assert property (@(posedge clk) disable iff (!rst_n) !(tx_frame_evt && tx_host_evt));
 
+  // RST REQUESTS
+  // Requests wait for room rather than being dropped, and each request has
+  // exactly one read of the segment ends behind it.
+  a_rst_request_room :
+  assert property (@(posedge clk) disable iff (!rst_n) rst_req_valid |-> rst_req_ready);
+
+  a_rst_request_count :
+  assert property (@(posedge clk) disable iff (!rst_n) rst_req_count <= RST_FULL);
+
+  a_rst_ends_room :
+  assert property (@(posedge clk) disable iff (!rst_n) rst_end_valid |-> rst_end_count != RST_FULL);
+
+  a_rst_ends_follow :
+  assert property (@(posedge clk) disable iff (!rst_n) rst_end_count <= rst_req_count);
+
+  a_rst_once :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    rst_req_valid |-> !commit_flag || commit_fresh);
+
+  a_rst_with_command :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    rst_req_valid |-> commit_fire && send_reset && commit_rst_sent);
+
+  // RST FRAMES
+  // An RST is one beat of 60 or 62 bytes (IPv4) or a full beat and a last
+  // beat of 10, 14 or 18 bytes (IPv6), and leaves as a forwarded frame.
+  a_rst_first_beat :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    tx_valid && tx_rst && !rst_second_beat |->
+      (tx_last ? (tx_bytes == 60 || tx_bytes == 62) : &tx_keep));
+
+  a_rst_second_beat :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    tx_valid && tx_rst && rst_second_beat |->
+      tx_last && (tx_bytes == 10 || tx_bytes == 14 || tx_bytes == 18));
+
+  a_rst_forward :
+  assert property (@(posedge clk) disable iff (!rst_n) tx_valid && tx_rst |-> !tx_dest);
+
   a_lost_count_range :
   assert property (@(posedge clk) disable iff (!rst_n) lost_count != '1);
 
@@ -196,5 +261,13 @@ bind ndp_act ndp_act_chk u_act_chk (
     .host_evt        (host_evt),
     .tx_frame_evt    (tx_frame_evt),
     .tx_host_evt     (tx_host_evt),
-    .lost_count      (u_alert.lost_count)
+    .lost_count      (u_alert.lost_count),
+    .commit_flag     (commit_flag),
+    .commit_fresh    (commit.fresh),
+    .rst_req_valid   (u_rst.req_valid),
+    .rst_req_ready   (u_rst.req_ready),
+    .rst_req_count   (u_rst.req_count),
+    .rst_end_valid   (u_rst.end_valid),
+    .rst_end_count   (u_rst.u_ends.count),
+    .tx_rst          (u_egress.out_rst)
 );
