@@ -47,8 +47,12 @@ known issues, and the test is in the test plan.
      - major
      - ndp_act keeps the end of the last forwarded segment per entry and
        direction and a reset bit; every later verdict of both directions of
-       a reset flow is dropped.
-     - Reset bit in ndp_act; RST generation not built yet.
+       a reset flow is dropped. The RSTs take the egress place of the
+       offending frame, behind every frame of the flow decided before it.
+     - ``test_rst_basic.RstIpv4Test`` and ``RstIpv6VlanTest`` (both RSTs
+       byte for byte, dissected by tshark, after data in both directions);
+       ``a_rst_once`` in the ndp_act checker; the planned ``test_rst``
+       tests (test plan) for the reverse direction with queued segments.
    * - R4
      - D1 late, D2 held, then an RST at the end of D2: the RST was judged
        before D2 re-entered and dropped as not exact.
@@ -182,7 +186,8 @@ known issues, and the test is in the test plan.
      - major
      - The end of the last forwarded segment only moves forward and is
        loaded from the record's N at a fill.
-     - ndp_act per-entry state; RST generation not built yet.
+     - The planned ``test_rst`` tests (test plan): the RST after a
+       retransmission and after a refill.
 
 Review of the plan changes
 --------------------------
@@ -221,14 +226,17 @@ write-back race with two-beat bucket reads held.
        direction's N at a fill or by a forwarded segment, and cleared by a
        new connection. Without it the RST uses the offending packet's own
        sequence or ACK.
-     - ndp_act per-direction valid bit; RST generation not built yet.
+     - ndp_act per-direction valid bit; the planned ``test_rst`` tests
+       (test plan).
    * - C3
      - The pin can be released before the two RSTs are built, and a refill
        in between would give them the new flow's values.
      - minor
      - The reset request copies the sequence values and the return port when
        the reset is decided.
-     - Not built yet (RST generation).
+     - The reset request in ndp_act holds both ends, the offending
+       sequence and ACK and the headers; the planned ``test_rst`` tests
+       (test plan).
    * - C4
      - Held segments of a flow closed by an RST keep their pins until the
        hold timeout, so a reconnect on the same tuple is refused.

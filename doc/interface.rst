@@ -142,7 +142,9 @@ from byte 0.
        so ports 0-1, 2-3, 4-5 and 6-7 are inline pairs), the ingress port for
        host frames
 
-Frames leave exactly as they were received, padding included.
+Frames leave exactly as they were received, padding included. The RSTs
+that ndp_act builds for reset verdicts are the only frames of its own on the
+egress stream (see RST generation).
 
 The AXI4 master uses ID bit 5 to separate clients: 0 for the flow table
 (bits 4:0 name the MSHR of a read or the write-back slot of a write), 1 for
@@ -650,7 +652,7 @@ sequence number of the byte that completed the match).
   not scanned.
 * Reset also sends the flow to closed and drops every later packet of both
   directions with ``RESET_FLOW`` until the entry is refilled or a new
-  connection starts. RST generation is not built yet.
+  connection starts. Two RSTs are sent (see RST generation).
 
 The blocked rule is applied before any other: a job of a blocked direction,
 whatever its kind, is dropped with ``BLOCKED`` when a byte or its FIN is at
@@ -763,7 +765,93 @@ forwarded segment moves its direction's end forward only (modulo 2^32) and
 sets it valid. The SYN job of a new connection clears the reset bit and
 both valid bits before it is decided. A reset verdict on a flow whose reset
 bit is already set is dropped as ``RESET_FLOW`` and sends no second
-reset-flow command.
+reset-flow command and no RSTs.
+
+RST generation
+--------------
+
+A reset verdict that sends the reset-flow command (the verdict of a tracked
+flow whose reset bit is clear) also sends two RSTs on the egress stream, one
+to each end. The RST to the receiver leaves on the egress port of the
+offending frame, as if the sender had sent it. The RST to the sender leaves
+on the offending frame's ingress port, as if the receiver had answered. An
+untracked packet with a reset match is dropped with ``RULE`` and sends no
+RST, because there is no flow state to close.
+
+When the verdict is decided, ndp_act copies into the reset request both
+directions' ends with their valid bits (see Reset state of a flow), the
+offending segment's sequence and ACK numbers and its headers, so a later
+refill of the entry cannot change them. The two RSTs carry two numbers:
+
+* *Sr*, the offending direction's end when it is valid, else the sequence
+  number of the offending segment's first payload byte (its sequence
+  number, plus one when it carries SYN).
+* *Ss*, the reverse direction's end when it is valid, else the offending
+  segment's ACK field, taken whether or not its ACK flag is set.
+
+.. list-table:: Fields that differ between the two RSTs
+   :header-rows: 1
+
+   * - field
+     - RST to the receiver
+     - RST to the sender
+   * - egress port (``tuser[7:5]``)
+     - ingress port XOR 1
+     - ingress port
+   * - destination and source MAC addresses
+     - as in the offending frame
+     - swapped
+   * - IP source and destination addresses
+     - as in the offending frame
+     - swapped
+   * - TCP source and destination ports
+     - as in the offending frame
+     - swapped
+   * - sequence number
+     - *Sr*
+     - *Ss*
+   * - acknowledgment number
+     - *Ss*
+     - *Sr*
+
+.. list-table:: Fields common to both RSTs
+   :header-rows: 1
+
+   * - field
+     - value
+   * - VLAN tags
+     - zero, one or two, copied as received (TPID and TCI)
+   * - ethertype
+     - 0x0800 or 0x86DD, as the offending frame
+   * - IPv4 header
+     - version 4, IHL 5 (options are dropped), TOS 0, total length 40,
+       identification 0, flags DF (0x4000), fragment offset 0, TTL 64,
+       protocol 6, correct header checksum
+   * - IPv6 header
+     - version 6, traffic class 0, flow label 0, payload length 20, next
+       header 6 (extension headers are dropped), hop limit 64
+   * - TCP header
+     - data offset 5 (no options), flags RST and ACK (0x14), window 0,
+       urgent pointer 0, checksum over the IPv4 or IPv6 pseudo-header
+   * - frame length
+     - the headers, padded with zero bytes to 60. IPv4 gives 60, 60 and 62
+       bytes with zero, one and two tags, IPv6 gives 74, 78 and 82 bytes
+   * - ``tdest``, ``tuser[4:0]``
+     - 0, 0
+
+The two RSTs of one reset verdict leave back to back, the RST to the
+receiver first. They take the place in the egress order that the offending
+frame would have taken had it been forwarded. Every frame of the flow whose
+verdict was decided before the reset verdict (of either direction, forwarded
+or sent to the host) therefore leaves before them, and every later frame of
+the flow is dropped. Frames of other flows have no order against the RSTs.
+
+ndp_act holds up to four reset requests (eight RSTs) waiting for the egress
+stream. A reset verdict that finds the queue full waits in the verdict path
+until the oldest request has left. RSTs leave at the rate the egress stream
+takes them, so the wait is bounded by ``m_axis_tx_tready``, and no reset
+verdict or RST is lost. Counter 59 counts each RST when its last beat is
+taken. RSTs are not counted as frames forwarded (counter 1).
 
 Registers
 ---------
@@ -939,6 +1027,8 @@ Ordering and collisions
 * A reset verdict and later verdicts of the reverse direction: every verdict
   of either direction decided after the reset verdict is dropped; verdicts
   decided before it stand.
+* The RSTs of a reset verdict against the frames of its flow: see RST
+  generation.
 * Two table-clear or image-load commands: a command written while the same
   command is busy is ignored.
 
@@ -985,13 +1075,6 @@ built to them.
   most three ways of a cache set; a segment that would pin the fourth is
   dropped with ``OOO_TABLE``. When a flow closes, its held segments are freed
   and their pins released.
-* RSTs. A reset verdict copies, when it is decided, each direction's end of
-  the last forwarded segment (with its valid bit), the offending segment's
-  sequence and ACK and the return port into the reset request, so a refill
-  of the entry cannot change them. The RST to the receiver carries the
-  offending direction's end when valid, else the offending segment's
-  sequence. The RST to the sender carries the reverse direction's end when
-  valid, else the offending segment's ACK.
 * Table swap. The loader stages at least 640 rows before it pauses the
   engines, because a miss reads four beats (two of bucket, two of record).
 

@@ -10,8 +10,6 @@ Features not built yet
 * Out-of-order segments are not held. A segment beyond N inside the window
   is dropped with ``OOO_TABLE``, because the out-of-order table of ndp_disp is
   not built.
-* RST generation is not built. A reset rule drops the packet, closes the flow
-  and drops later packets of both directions, but no RST leaves.
 * The aging sweep is not built. The timeout registers exist but no idle flow
   is retired, so a full bucket stays full until a table clear.
 * A miss to a flow whose record is being written back waits for that write

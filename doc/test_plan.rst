@@ -62,6 +62,10 @@ Top-level tests
    * - ``test_flow.ReconnectAfterResetRuleTest``
      - a reconnection after a reset rule passes and leaves no block point
        behind (P3, C5)
+   * - ``test_rst_basic.RstIpv4Test``, ``RstIpv6VlanTest``
+     - a reset rule after data in both directions sends both RSTs, checked
+       byte for byte against scapy and dissected by tshark (sequence,
+       acknowledgment, ports, checksums), back to back and counted (R3)
    * - ``test_retrans.CoalescedRetransTest``
      - a retransmission of two recorded segments is verified and forwarded,
        the same with the second record's bytes changed is ``OVERLAP``, and a
@@ -135,16 +139,18 @@ Unit tests
 Planned tests
 -------------
 
-These cases need parts that are not built yet (see the known issues). Each
-is written against the rule already in the specification.
+These cases are not written yet, most because they need parts that are not
+built yet (see the known issues). Each is written against the rule already
+in the specification.
 
 * Held segments under a miss storm in their set (R1), a set fully pinned by
   held segments with at most three ways pinned (L4, P2), D1 late, D2 held,
   then an RST at the end of D2 at several delays (R4), a closed flow's held
   segments freed (C4).
-* A reset rule hit while the reverse direction has queued segments, both
-  RSTs checked by tshark (R3); the RST after a retransmission and after a
-  refill (P4, C2, C3).
+* ``test_rst``: a reset rule hit while the reverse direction has queued
+  segments, both RSTs checked by tshark (R3); the RST after a
+  retransmission and after a refill (P4, C2, C3); ends not valid; two tags;
+  a burst of reset verdicts that fills the request queue.
 * A swap in mid-packet, in mid-retransmission and with unacknowledged
   records (L3); the swap pause at line rate with cached IMIX and with 30%
   random SYNs (B1, C1); restart alerts counted (B4).
