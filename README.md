@@ -52,15 +52,17 @@ the host only after its verdict. Alerts leave on a 128-bit stream.
   held in dual-port table copies, with a class map, accept table and a match
   list of up to 1,024 rules, CRC-32C of each recorded segment, block points
   and generation restarts.
-- Rule actions alert, drop, block and reset (the flow is closed and later
-  packets dropped), per-class drop and host counters, match and restart
-  alerts on the alert stream, and the egress streamer with tdest and tuser.
+- Rule actions alert, drop, block and reset (the flow is closed, later
+  packets are dropped and an RST with the right sequence, acknowledgment and
+  checksums goes to each end), per-class drop and host counters, match and
+  restart alerts on the alert stream, and the egress streamer with tdest and
+  tuser.
 - AXI4-Lite registers with counter snapshots and interrupts, and the image
   loader, which reads a DFA image over AXI4 and writes every table copy at
   once.
 
-Not built yet: holding out-of-order segments, RST generation, the aging
-sweep and the table swap under traffic (`doc/known_issues.rst`).
+Not built yet: holding out-of-order segments, the aging sweep and the table
+swap under traffic (`doc/known_issues.rst`).
 
 ## Measured results
 
