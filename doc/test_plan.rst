@@ -66,6 +66,12 @@ Top-level tests
      - a reset rule after data in both directions sends both RSTs, checked
        byte for byte against scapy and dissected by tshark (sequence,
        acknowledgment, ports, checksums), back to back and counted (R3)
+   * - ``test_rst_basic.RstPickupFallbackTest``
+     - a picked-up flow reset by its first segment: no end is valid, so the
+       RSTs carry that segment's sequence and ACK numbers
+   * - ``test_rst_basic.RstBurstTest``
+     - six reset verdicts at once against a slow egress sink, more than the
+       request queue holds, on IPv4 with two VLAN tags and on IPv6
    * - ``test_retrans.CoalescedRetransTest``
      - a retransmission of two recorded segments is verified and forwarded,
        the same with the second record's bytes changed is ``OVERLAP``, and a
@@ -149,8 +155,7 @@ in the specification.
   segments freed (C4).
 * ``test_rst``: a reset rule hit while the reverse direction has queued
   segments, both RSTs checked by tshark (R3); the RST after a
-  retransmission and after a refill (P4, C2, C3); ends not valid; two tags;
-  a burst of reset verdicts that fills the request queue.
+  retransmission and after a refill (P4, C2, C3).
 * A swap in mid-packet, in mid-retransmission and with unacknowledged
   records (L3); the swap pause at line rate with cached IMIX and with 30%
   random SYNs (B1, C1); restart alerts counted (B4).

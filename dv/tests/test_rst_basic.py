@@ -12,9 +12,18 @@ from tb.env import NdpTest, TestFailure
 from tb.traffic import Connection, mac_of, pad
 
 COUNTER_RST = 59
+QINQ_TAGS = bytes.fromhex("88a8000a" "81006014")   # S-tag VLAN 10, C-tag priority 3 VLAN 20
 TSHARK_FIELDS = ["tcp.flags.reset", "tcp.flags.ack", "tcp.seq_raw", "tcp.ack_raw", "tcp.srcport",
                  "tcp.dstport", "tcp.window_size_value", "tcp.len", "ip.checksum.status",
                  "tcp.checksum.status"]
+
+
+class QinQConnection(Connection):
+    """A connection whose frames carry two VLAN tags."""
+
+    def build(self, *args, **kwargs):
+        frame = super().build(*args, **kwargs)
+        return frame[:12] + QINQ_TAGS + frame[12:]
 
 
 def expected_rst(connection, toward, seq, ack):
@@ -30,7 +39,22 @@ def expected_rst(connection, toward, seq, ack):
                              flags="DF")
     packet = packet / TCP(sport=connection.tcp_port[source], dport=connection.tcp_port[toward],
                           seq=seq, ack=ack, flags="RA", window=0)
-    return pad(bytes(packet))
+    frame = bytes(packet)
+    if isinstance(connection, QinQConnection):
+        frame = frame[:12] + QINQ_TAGS + frame[12:]
+    return pad(frame)
+
+
+def rst_pair(connection, offender, offender_value, other_value):
+    """Both RSTs of a reset verdict on `offender`'s segment: (frame, port, seq, ack, ports)."""
+    receiver = 1 - offender
+    ports = connection.tcp_port
+    return [
+        (expected_rst(connection, receiver, offender_value, other_value),
+         connection.port_of(receiver), offender_value, other_value, (ports[offender], ports[receiver])),
+        (expected_rst(connection, offender, other_value, offender_value),
+         connection.port_of(offender), other_value, offender_value, (ports[receiver], ports[offender])),
+    ]
 
 
 def tshark_rows(frames_out, path):
@@ -43,7 +67,51 @@ def tshark_rows(frames_out, path):
     return [dict(zip(TSHARK_FIELDS, line.split("|"))) for line in result.stdout.splitlines() if line]
 
 
-class RstBasicTest(NdpTest):
+class RstTest(NdpTest):
+    """Checks that every expected RST pair left whole, in order, dissected and counted."""
+
+    async def check(self):
+        await super().check()
+        observed = [(frame, tdest, tuser)
+                    for frame, tdest, tuser, cycle in self.env.scoreboard.egress_frames]
+        frames_seen = [frame for frame, tdest, tuser in observed]
+        for pair in self.pairs:
+            places = []
+            for frame, port, seq, ack, ports in pair:
+                if frame not in frames_seen:
+                    raise TestFailure(f"RST with seq {seq:#x} ack {ack:#x} ports {ports} never "
+                                      f"left as specified")
+                place = frames_seen.index(frame)
+                frame_seen, tdest, tuser = observed[place]
+                if tdest != 0 or tuser != port << 5:
+                    raise TestFailure(f"RST tdest/tuser {tdest}/{tuser:#x}, expected "
+                                      f"0/{port << 5:#x}")
+                places.append(place)
+            if places[1] != places[0] + 1:
+                raise TestFailure(f"RSTs at egress places {places}: the receiver's must lead, "
+                                  f"back to back")
+
+        expected = [entry for pair in self.pairs for entry in pair]
+        rows = tshark_rows([frame for frame, *rest in expected],
+                           os.path.join(os.getcwd(), f"{type(self).__name__}-rst.pcap"))
+        if len(rows) != len(expected):
+            raise TestFailure(f"tshark read {len(rows)} of {len(expected)} RSTs")
+        for row, (frame, port, seq, ack, ports) in zip(rows, expected):
+            if (row["tcp.flags.reset"] not in ("1", "True") or row["tcp.flags.ack"] not in ("1", "True")
+                    or int(row["tcp.seq_raw"]) != seq or int(row["tcp.ack_raw"]) != ack
+                    or (int(row["tcp.srcport"]), int(row["tcp.dstport"])) != ports
+                    or int(row["tcp.window_size_value"]) != 0 or int(row["tcp.len"]) != 0):
+                raise TestFailure(f"tshark decodes the RST as {row}")
+            if row["tcp.checksum.status"] != "1" or row["ip.checksum.status"] not in ("1", ""):
+                raise TestFailure(f"tshark finds a bad checksum: {row}")
+
+        await self.bench.write(regs.CMD, regs.CMD_SNAPSHOT)
+        sent = await self.bench.read(regs.COUNTER + 8 * COUNTER_RST)
+        if sent != len(expected):
+            raise TestFailure(f"RST counter {sent}, expected {len(expected)}")
+
+
+class RstAfterDataTest(RstTest):
     """Handshake and data both ways, then a reset rule hit by the client's segment."""
 
     v6 = False
@@ -61,57 +129,60 @@ class RstBasicTest(NdpTest):
         await self.drain()
         client_end, server_end = connection.seq
         await self.send([(connection.data(0, b"then KILL\x00 now"), 0)])
-        self.expected = [
-            (expected_rst(connection, 1, client_end, server_end), connection.port_of(1)),
-            (expected_rst(connection, 0, server_end, client_end), connection.port_of(0)),
-        ]
-        self.ends = (client_end, server_end)
-        self.connection = connection
-
-    async def check(self):
-        await super().check()
-        scoreboard = self.env.scoreboard
-        observed = [(frame, tdest, tuser) for frame, tdest, tuser, cycle in scoreboard.egress_frames]
-        rsts = [entry for entry in observed if entry[0] in [frame for frame, port in self.expected]]
-        if len(rsts) != 2:
-            raise TestFailure(f"{len(rsts)} of the two expected RSTs left, "
-                              f"{len(scoreboard.rst_frames)} RST frames seen")
-        for (frame, port), (seen, tdest, tuser) in zip(self.expected, rsts):
-            if seen != frame:
-                raise TestFailure("RSTs out of order: the receiver's must leave first")
-            if tdest != 0 or tuser != port << 5:
-                raise TestFailure(f"RST tdest/tuser {tdest}/{tuser:#x}, expected 0/{port << 5:#x}")
-        first = observed.index(rsts[0])
-        if observed[first + 1] != rsts[1]:
-            raise TestFailure("the two RSTs did not leave back to back")
-
-        rows = tshark_rows([frame for frame, port in self.expected],
-                           os.path.join(os.getcwd(), f"{type(self).__name__}-rst.pcap"))
-        client_end, server_end = self.ends
-        wanted = [(client_end, server_end, self.connection.tcp_port[0], self.connection.tcp_port[1]),
-                  (server_end, client_end, self.connection.tcp_port[1], self.connection.tcp_port[0])]
-        for row, (seq, ack, sport, dport) in zip(rows, wanted):
-            if (row["tcp.flags.reset"] not in ("1", "True") or row["tcp.flags.ack"] not in ("1", "True")
-                    or int(row["tcp.seq_raw"]) != seq or int(row["tcp.ack_raw"]) != ack
-                    or int(row["tcp.srcport"]) != sport or int(row["tcp.dstport"]) != dport
-                    or int(row["tcp.window_size_value"]) != 0 or int(row["tcp.len"]) != 0):
-                raise TestFailure(f"tshark decodes the RST as {row}")
-            if row["tcp.checksum.status"] != "1" or row["ip.checksum.status"] not in ("1", ""):
-                raise TestFailure(f"tshark finds a bad checksum: {row}")
-
-        await self.bench.write(regs.CMD, regs.CMD_SNAPSHOT)
-        sent = await self.bench.read(regs.COUNTER + 8 * COUNTER_RST)
-        if sent != 2:
-            raise TestFailure(f"RST counter {sent}, expected 2")
+        self.pairs = [rst_pair(connection, 0, client_end, server_end)]
 
 
 @pyuvm.test()
-class RstIpv4Test(RstBasicTest):
+class RstIpv4Test(RstAfterDataTest):
     pass
 
 
 @pyuvm.test()
-class RstIpv6VlanTest(RstBasicTest):
+class RstIpv6VlanTest(RstAfterDataTest):
     v6 = True
     vlan = 100
     addresses = ("2001:db8::20:1", "2001:db8::20:2")
+
+
+@pyuvm.test()
+class RstPickupFallbackTest(RstTest):
+    """A midstream pickup whose first segment resets: no end is valid, so the RSTs carry the
+    segment's own sequence and ACK numbers."""
+
+    async def body(self):
+        connection = Connection("10.20.1.1", "10.20.1.2", 42010, 8080, isn=(0xFFFFFFF0, 0x1234))
+        connection.handshake()
+        client_seq, server_seq = connection.seq
+        await self.send([(connection.data(1, b"KILL\x00", ack=client_seq), 1)])
+        self.pairs = [rst_pair(connection, 1, server_seq, client_seq)]
+
+
+@pyuvm.test()
+class RstBurstTest(RstTest):
+    """Six reset verdicts at once with a slow egress sink, past the four queued requests, on
+    IPv4 with two VLAN tags and on IPv6."""
+
+    tx_ready = 0.3
+
+    async def body(self):
+        connections = []
+        for index in range(6):
+            if index % 2:
+                connection = Connection(f"2001:db8::21:{index}", f"2001:db8::22:{index}",
+                                        42100 + index, 443, v6=True, ingress=(3, 2))
+            else:
+                connection = QinQConnection(f"10.21.0.{index}", f"10.22.0.{index}",
+                                            42100 + index, 443, ingress=(4, 5))
+            await self.send(connection.handshake())
+            connections.append(connection)
+        await self.drain()
+
+        self.pairs = []
+        offending = []
+        for index, connection in enumerate(connections):
+            offender = index % 2
+            ends = connection.seq[offender], connection.seq[1 - offender]
+            offending.append((connection.data(offender, b"KILL\x00" * 3),
+                              connection.port_of(offender)))
+            self.pairs.append(rst_pair(connection, offender, *ends))
+        await self.send(offending)
