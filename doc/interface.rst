@@ -764,8 +764,8 @@ end from the record's N, valid only for a synchronized direction. A
 forwarded segment moves its direction's end forward only (modulo 2^32) and
 sets it valid. The SYN job of a new connection clears the reset bit and
 both valid bits before it is decided. A reset verdict on a flow whose reset
-bit is already set is dropped as ``RESET_FLOW`` and sends no second
-reset-flow command and no RSTs.
+bit is already set is dropped as ``RESET_FLOW`` and sends neither a second
+reset-flow command nor RSTs.
 
 RST generation
 --------------
