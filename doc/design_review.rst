@@ -226,7 +226,9 @@ write-back race with two-beat bucket reads held.
        direction's N at a fill or by a forwarded segment, and cleared by a
        new connection. Without it the RST uses the offending packet's own
        sequence or ACK.
-     - ndp_act per-direction valid bit; the planned ``test_rst`` tests
+     - ndp_act per-direction valid bit;
+       ``test_rst_basic.RstPickupFallbackTest`` (no valid end, the RSTs
+       carry the segment's own numbers); the planned ``test_rst`` tests
        (test plan).
    * - C3
      - The pin can be released before the two RSTs are built, and a refill

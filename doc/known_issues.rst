@@ -38,6 +38,9 @@ Verification gaps
   does not have, which simulation and synthesis both discard.
 * ``test_flow.SignatureMiddleLastTest`` fails in both builds because the
   out-of-order table is not built (listed in ``dv/tests/known_failures.txt``).
+* The model does not predict RSTs. Outside ``test_rst_basic`` the
+  scoreboard checks only that two RSTs leave per reset verdict the model
+  predicts, and tshark their checksums.
 * The model does not predict the hit and miss counters, and random traffic
   avoids reset rules and reconnections, whose outcome depends on timing
   across directions (both have directed tests).
