@@ -47,6 +47,7 @@ module ndp_act
   localparam logic [DROP_CNT_W-1:0] DROP_FULL = DROP_CNT_W'(DROP_DEPTH);
   localparam int ADDR_BITS = 256;
   localparam int PORT_BITS = 32;
+  localparam int L2_BITS = 160;
   localparam logic [2:0] MATCH_LIMIT = 3'(MAX_MATCHES);
   localparam logic [PORT_W-1:0] PAIR_BIT = 1;  // inline ports pair as 0-1, 2-3, 4-5, 6-7
 
@@ -140,7 +141,7 @@ module ndp_act
   logic                           hdr_rec_valid;
   logic       [    ADDR_BITS-1:0] hdr_addr;
   logic       [    PORT_BITS-1:0] hdr_ports;
-  logic       [            159:0] hdr_l2;
+  logic       [      L2_BITS-1:0] hdr_l2;
   logic                           rst_ready;
   logic                           ends_valid;
   logic       [              1:0] ends_flags;

@@ -2,31 +2,32 @@
 module ndp_act_rst
   import ndp_pkg::*;
 #(
-    parameter int DEPTH = 4
+    parameter int DEPTH    = 4,
+    parameter int L2_BYTES = 20   // MAC addresses and two VLAN tags
 ) (
-    input  logic              clk,
-    input  logic              rst_n,
-    input  logic              req_valid,
-    output logic              req_ready,
-    input  logic              req_dir,
-    input  logic [PORT_W-1:0] req_port,
-    input  logic              req_is_v6,
-    input  logic [       7:0] req_l3_off,
-    input  logic [     159:0] req_l2,      // frame byte i at [8i+7:8i]
-    input  logic [     255:0] req_addr,    // from l3_off + 8, first byte on top
-    input  logic [      31:0] req_ports,   // source then destination
-    input  logic [      31:0] req_seq,
-    input  logic [      31:0] req_ack,
-    input  logic              end_valid,   // segment ends, one per request, in order
-    input  logic [       1:0] end_flags,
-    input  logic [      63:0] end_seq,
-    output logic              beat_valid,
-    input  logic              beat_ready,
-    output logic [DATA_W-1:0] beat_data,
-    output logic [KEEP_W-1:0] beat_keep,
-    output logic              beat_last,   // last beat of an RST
-    output logic              beat_final,  // last beat of the request
-    output logic [       7:0] beat_user
+    input  logic                  clk,
+    input  logic                  rst_n,
+    input  logic                  req_valid,
+    output logic                  req_ready,
+    input  logic                  req_dir,
+    input  logic [    PORT_W-1:0] req_port,
+    input  logic                  req_is_v6,
+    input  logic [           7:0] req_l3_off,
+    input  logic [L2_BYTES*8-1:0] req_l2,      // frame byte i at [8i+7:8i]
+    input  logic [         255:0] req_addr,    // from l3_off + 8, first byte on top
+    input  logic [          31:0] req_ports,   // source then destination
+    input  logic [          31:0] req_seq,
+    input  logic [          31:0] req_ack,
+    input  logic                  end_valid,   // segment ends, one per request, in order
+    input  logic [           1:0] end_flags,
+    input  logic [          63:0] end_seq,
+    output logic                  beat_valid,
+    input  logic                  beat_ready,
+    output logic [    DATA_W-1:0] beat_data,
+    output logic [    KEEP_W-1:0] beat_keep,
+    output logic                  beat_last,   // last beat of an RST
+    output logic                  beat_final,  // last beat of the request
+    output logic [           7:0] beat_user
 );
 
   localparam int FRAME_BYTES = 2 * KEEP_W;
@@ -46,15 +47,15 @@ module ndp_act_rst
   localparam logic [7:0] TTL = 8'd64;
 
   typedef struct packed {
-    logic              dir;
-    logic [PORT_W-1:0] port;
-    logic              is_v6;
-    logic [1:0]        tags;
-    logic [159:0]      l2;
-    logic [255:0]      addr;
-    logic [31:0]       ports;
-    logic [31:0]       seq;
-    logic [31:0]       ack;
+    logic                  dir;
+    logic [PORT_W-1:0]     port;
+    logic                  is_v6;
+    logic [1:0]            tags;
+    logic [L2_BYTES*8-1:0] l2;
+    logic [255:0]          addr;
+    logic [31:0]           ports;
+    logic [31:0]           seq;
+    logic [31:0]           ack;
   } request_t;
 
   typedef struct packed {
@@ -268,7 +269,7 @@ module ndp_act_rst
       l2[i]   = dst_mac[47-8*i-:8];
       l2[6+i] = src_mac[47-8*i-:8];
     end
-    for (int i = 12; i < 20; i++) begin
+    for (int i = 12; i < L2_BYTES; i++) begin
       l2[i] = head.l2[8*i+:8];
     end
     l2_len = 14 + 4 * int'(head.tags);
