@@ -1,6 +1,6 @@
 from dataclasses import dataclass, field
 
-from . import frames
+from . import frames, rst
 from .frames import (TCP_ACK, TCP_FIN, TCP_RST, TCP_SYN, RSN_NONE, RSN_MIDSTREAM,
                      RSN_TABLE_FULL, RSN_SYN_EST, RSN_RST_INEXACT, RSN_OUT_WINDOW,
                      RSN_OVERLAP, RSN_CLOSED, RSN_OOO_TABLE, RSN_RULE,
@@ -18,7 +18,8 @@ MS_PICKUP, MS_DROP, MS_HOST = range(3)
 CNT_RX, CNT_TX, CNT_HOST, CNT_ALERT, CNT_ALERT_LOST, CNT_RESTART, CNT_HIT, CNT_MISS = range(8)
 CNT_DROP_BASE = 8
 CNT_HOST_BASE = 32
-COUNTERS = 56
+CNT_RST = rst.CNT_RST
+COUNTERS = 60
 
 
 def seq_lt(a, b):
@@ -233,6 +234,7 @@ class Model:
     # one frame, in ingress order
     def process(self, frame, port=0, mac_error=False):
         self.clock += 1
+        self.frame = frame
         self.counters[CNT_RX] += 1
         decoded = frames.decode(frame, mac_error=mac_error, ttl_floor=self.config.ttl_floor,
                                 port=port)
@@ -336,6 +338,7 @@ class Model:
             syn_only = [entry for entry in entries if entry.state == FS_SYN_ONLY]
             entries.remove(syn_only[0] if syn_only else entries[0])
         entries.append(flow)
+        rst.fill(flow)
 
     def _fresh_scan(self):
         self.epochs += 1
@@ -367,7 +370,7 @@ class Model:
                 flow.tcp = [TcpDir(scan_reset=True), TcpDir(scan_reset=True)]
                 td, to = flow.tcp[d], flow.tcp[o]
                 flow.state = FS_SYN_ONLY
-                flow.reset_bit = False
+                rst.new_connection(flow)
             else:
                 return self._reject(seg, RSN_CLOSED, flow)
 
@@ -539,8 +542,10 @@ class Model:
         outcome.flow = flow
         outcome.tracked = True
         outcome.direction = (seg.key, d)
-        if flow.reset_bit and outcome.action == "forward":
+        if flow.reset_bit and (outcome.action == "forward" or outcome.reset):
             outcome.action, outcome.reason, outcome.port = "drop", RSN_RESET_FLOW, seg.port
+            outcome.reset = False
+        rst.verdict(self, flow, seg, outcome, self.frame)
         if outcome.reset:
             flow.reset_bit = True
             flow.state = FS_CLOSED

@@ -13,6 +13,7 @@ from model import dfa as dfa_model
 from model import frames, ndp
 from . import regs
 from .dram import Dram, set_pauses
+from .rst_check import RstChecker
 from .scoreboard import Scoreboard
 
 CLOCK_PS = 2500
@@ -35,12 +36,12 @@ class TestFailure(AssertionError):
 # SEQUENCE ITEMS
 
 class FrameItem(uvm_sequence_item):
-    def __init__(self, name="frame", frame=b"", port=0, mac_error=False):
+    def __init__(self, name="frame", frame=b"", port=0, mac_error=False, outcome=None):
         super().__init__(name)
         self.frame = bytes(frame)
         self.port = port
         self.mac_error = mac_error
-        self.outcome = None
+        self.outcome = outcome
         self.index = None
         self.sent_cycle = None
 
@@ -55,8 +56,8 @@ class FrameSequence(uvm_sequence):
 
     async def body(self):
         for entry in self.frames:
-            frame, port, mac_error = (tuple(entry) + (False,))[:3]
-            item = FrameItem(frame=frame, port=port, mac_error=mac_error)
+            frame, port, mac_error, outcome = (tuple(entry) + (False, None))[:4]
+            item = FrameItem(frame=frame, port=port, mac_error=mac_error, outcome=outcome)
             await self.start_item(item)
             await self.finish_item(item)
 
@@ -76,7 +77,10 @@ class IngressDriver(uvm_driver):
             item = await self.seq_item_port.get_next_item()
             item.index = self.count
             self.count += 1
-            item.outcome = self.bench.model.process(item.frame, item.port, item.mac_error)
+            # a test that orders verdicts itself hands in the outcome
+            if item.outcome is None:
+                item.outcome = self.bench.model.process(item.frame, item.port, item.mac_error)
+            self.bench.rsts.expect(item.outcome)
             self.expected.write(item)
             tuser = item.port << 1
             tuser_list = [tuser] * (len(item.frame) - 1) + [tuser | int(item.mac_error)]
@@ -99,6 +103,8 @@ class EgressMonitor(uvm_component):
             tdest = frame.tdest[0] if isinstance(frame.tdest, list) else int(frame.tdest or 0)
             tuser = frame.tuser[0] if isinstance(frame.tuser, list) else int(frame.tuser or 0)
             self.bench.last_activity = self.bench.cycle
+            if self.bench.rsts.claims(bytes(frame.tdata), int(tdest), int(tuser), self.scoreboard):
+                continue
             self.ap.write((bytes(frame.tdata), int(tdest), int(tuser), self.bench.cycle))
 
 
@@ -134,6 +140,7 @@ class Bench:
         self.dram = Dram(dut, dut.clk, dut.rst_n, lambda: self.cycle)
         for model in (self.rx, self.tx, self.alert, self.ctl.write_if, self.ctl.read_if):
             model.log.setLevel("WARNING")
+        self.rsts = RstChecker()
         self.dfa = None
         self.image = None
 
@@ -279,6 +286,7 @@ class NdpEnv(uvm_env):
         self.bench = bench
         for component in (self.driver, self.egress_monitor, self.alert_monitor):
             component.bench = bench
+        self.egress_monitor.scoreboard = self.scoreboard
 
 
 class NdpTest(uvm_test):
@@ -363,6 +371,8 @@ class NdpTest(uvm_test):
         scoreboard.final_check(bench.model, observed[ndp.CNT_ALERT_LOST] if observed else 0)
         self.logger.info(bench.dram.summary())
         scoreboard.tshark_check(os.path.join(os.getcwd(), f"{type(self).__name__}.pcap"))
+        for text in bench.rsts.final(os.path.join(os.getcwd(), f"{type(self).__name__}-rst.pcap")):
+            scoreboard.error(text)
         if cells:
             free = await bench.read(regs.FREE_CELLS) & 0xFFF
             if free != CELLS:
@@ -376,7 +386,7 @@ class NdpTest(uvm_test):
         expected = self.bench.model.counters
         names = {ndp.CNT_RX: "rx", ndp.CNT_TX: "tx", ndp.CNT_HOST: "host", ndp.CNT_ALERT: "alerts",
                  ndp.CNT_ALERT_LOST: "alerts lost", ndp.CNT_RESTART: "restarts",
-                 ndp.CNT_HIT: "hits", ndp.CNT_MISS: "misses"}
+                 ndp.CNT_HIT: "hits", ndp.CNT_MISS: "misses", ndp.CNT_RST: "RSTs"}
         summary = []
         for index, value in enumerate(observed):
             if value or expected[index]:

@@ -1,0 +1,158 @@
+from dataclasses import dataclass, field
+
+from .frames import ETH_VLAN, RSN_RESET_FLOW, TCP_ACK, TCP_FIN, TCP_RST, TCP_SYN
+
+MASK32 = 0xFFFFFFFF
+CNT_RST = 59
+RSTS_PER_RESET = 2
+
+# CHOICES THE SPECIFICATION LEAVES OPEN
+# Each is the widest the requirements allow, so one edit settles it.
+RST_FLAGS = (TCP_RST | TCP_ACK, TCP_RST)   # accepted flag sets
+RST_TDEST = 0                               # both RSTs leave on the forward side
+RST_REASON = 0                              # tuser reason of a generated RST
+RST_TTL_MIN = 1                             # any TTL or hop limit from 1 up
+
+
+def seq_lt(a, b):
+    return ((a - b) & MASK32) >> 31 == 1
+
+
+def rst_ack(flags, expected):
+    """Acknowledgment a generated RST must carry: the peer's end with ACK, else 0."""
+    return expected if flags & TCP_ACK else 0
+
+
+def sender_port(offending_port, reverse_port):
+    """Egress port towards the sender: where the reverse direction's frames leave."""
+    return offending_port if reverse_port is None else reverse_port ^ 1
+
+
+# PER-ENTRY STATE OF NDP_ACT
+
+@dataclass
+class ActState:
+    end: list = field(default_factory=lambda: [0, 0])
+    valid: list = field(default_factory=lambda: [False, False])
+    late: list = field(default_factory=list)      # forwarded verdicts held past the next reset
+
+
+def state(flow):
+    if getattr(flow, "act", None) is None:
+        flow.act = ActState()
+    return flow.act
+
+
+def fill(flow):
+    """A cache fill loads each end from the record's N, valid for a synchronized direction."""
+    act = state(flow)
+    flow.reset_bit = False
+    for direction in (0, 1):
+        tcp = flow.tcp[direction]
+        act.end[direction] = tcp.nxt
+        act.valid[direction] = tcp.syn_seen
+
+
+def new_connection(flow):
+    act = state(flow)
+    flow.reset_bit = False
+    act.valid = [False, False]
+
+
+def segment_end(seg):
+    start = seg.seq + (1 if seg.has(TCP_SYN) else 0)
+    return (start + seg.pay_len + (1 if seg.has(TCP_FIN) else 0)) & MASK32
+
+
+def forwarded(flow, seg):
+    act = state(flow)
+    end = segment_end(seg)
+    if not act.valid[seg.dir] or seq_lt(act.end[seg.dir], end):
+        act.end[seg.dir] = end
+    act.valid[seg.dir] = True
+
+
+# RESET REQUEST AND THE TWO RSTS
+
+@dataclass
+class ExpectedRst:
+    towards: str              # "receiver" or "sender"
+    is_v6: bool
+    src: int
+    dst: int
+    sport: int
+    dport: int
+    seq: int
+    ack: int                  # with the ACK flag
+    tags: tuple               # (TPID, TCI) of each VLAN tag of the offending frame
+    port: int                 # egress tuser port
+    flow_key: tuple = None
+
+    def describe(self):
+        return (f"RST to the {self.towards} {self.sport}->{self.dport} seq {self.seq:#010x} "
+                f"ack {self.ack:#010x} port {self.port}")
+
+
+def vlan_tags(frame):
+    tags = []
+    offset = 12
+    while len(tags) < 2 and int.from_bytes(frame[offset:offset + 2], "big") in ETH_VLAN:
+        tags.append((int.from_bytes(frame[offset:offset + 2], "big"),
+                     int.from_bytes(frame[offset + 2:offset + 4], "big")))
+        offset += 4
+    return tuple(tags)
+
+
+def request(flow, seg, frame):
+    """The two RSTs of a reset verdict, from the values copied when it is decided."""
+    act = state(flow)
+    d, o = seg.dir, 1 - seg.dir
+    offending = act.end[d] if act.valid[d] else seg.seq
+    reverse = act.end[o] if act.valid[o] else seg.ack
+    reverse_tcp = flow.tcp[o]
+    reverse_port = reverse_tcp.port if reverse_tcp.syn_seen else None
+    tags = vlan_tags(frame)
+    to_receiver = ExpectedRst("receiver", seg.is_v6, seg.src, seg.dst, seg.sport, seg.dport,
+                              offending, reverse, tags, seg.port ^ 1, flow.key)
+    to_sender = ExpectedRst("sender", seg.is_v6, seg.dst, seg.src, seg.dport, seg.sport,
+                            reverse, offending, tags, sender_port(seg.port, reverse_port), flow.key)
+    return [to_receiver, to_sender]
+
+
+# HOOK FROM THE FLOW MODEL
+
+def verdict(model, flow, seg, outcome, frame):
+    """ndp_act's view of one tracked verdict, in verdict order."""
+    act = state(flow)
+    outcome.rsts = []
+    deferred = (flow.key, seg.dir) in getattr(model, "late_directions", ())
+    if outcome.action == "forward":
+        if deferred:
+            act.late.append(outcome)
+        else:
+            forwarded(flow, seg)
+    if outcome.reset and outcome.action != "forward":
+        outcome.rsts = request(flow, seg, frame)
+        model.counters[CNT_RST] += RSTS_PER_RESET
+        for late in act.late:
+            late.action, late.reason, late.port = "drop", RSN_RESET_FLOW, late.segment.port
+            late.late = True
+        act.late = []
+    return outcome
+
+
+def late_verdicts(model, key, direction):
+    """Verdicts of this direction are decided after the flow's next reset verdict."""
+    if not hasattr(model, "late_directions"):
+        model.late_directions = set()
+    model.late_directions.add((key, direction))
+
+
+def settle_late(model, outcomes):
+    """Counters of verdicts turned into RESET_FLOW drops after the model counted them."""
+    from .ndp import CNT_DROP_BASE, CNT_TX
+    for outcome in outcomes:
+        if getattr(outcome, "late", False):
+            model.counters[CNT_TX] -= 1
+            model.counters[CNT_DROP_BASE + RSN_RESET_FLOW] += 1
+    model.late_directions = set()
