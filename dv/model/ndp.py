@@ -1,6 +1,7 @@
 from dataclasses import dataclass, field
 
-from . import frames, rst
+from . import frames
+from . import rst as rst_model
 from .frames import (TCP_ACK, TCP_FIN, TCP_RST, TCP_SYN, RSN_NONE, RSN_MIDSTREAM,
                      RSN_TABLE_FULL, RSN_SYN_EST, RSN_RST_INEXACT, RSN_OUT_WINDOW,
                      RSN_OVERLAP, RSN_CLOSED, RSN_OOO_TABLE, RSN_RULE,
@@ -18,7 +19,7 @@ MS_PICKUP, MS_DROP, MS_HOST = range(3)
 CNT_RX, CNT_TX, CNT_HOST, CNT_ALERT, CNT_ALERT_LOST, CNT_RESTART, CNT_HIT, CNT_MISS = range(8)
 CNT_DROP_BASE = 8
 CNT_HOST_BASE = 32
-CNT_RST = rst.CNT_RST
+CNT_RST = rst_model.CNT_RST
 COUNTERS = 60
 
 
@@ -338,7 +339,7 @@ class Model:
             syn_only = [entry for entry in entries if entry.state == FS_SYN_ONLY]
             entries.remove(syn_only[0] if syn_only else entries[0])
         entries.append(flow)
-        rst.fill(flow)
+        rst_model.fill(flow)
 
     def _fresh_scan(self):
         self.epochs += 1
@@ -370,7 +371,7 @@ class Model:
                 flow.tcp = [TcpDir(scan_reset=True), TcpDir(scan_reset=True)]
                 td, to = flow.tcp[d], flow.tcp[o]
                 flow.state = FS_SYN_ONLY
-                rst.new_connection(flow)
+                rst_model.new_connection(flow)
             else:
                 return self._reject(seg, RSN_CLOSED, flow)
 
@@ -545,7 +546,7 @@ class Model:
         if flow.reset_bit and (outcome.action == "forward" or outcome.reset):
             outcome.action, outcome.reason, outcome.port = "drop", RSN_RESET_FLOW, seg.port
             outcome.reset = False
-        rst.verdict(self, flow, seg, outcome, self.frame)
+        rst_model.verdict(self, flow, seg, outcome, self.frame)
         if outcome.reset:
             flow.reset_bit = True
             flow.state = FS_CLOSED

@@ -1,3 +1,6 @@
+import cocotb
+from cocotb.triggers import ClockCycles, RisingEdge
+
 ID = 0x000
 BUILD = 0x004
 CTRL = 0x008
@@ -20,6 +23,8 @@ TIMEOUT_EST = 0x054
 TIMEOUT_SYN = 0x058
 TIMEOUT_CLOSED = 0x05C
 CLASS_HOST = 0x060
+TIMEOUT_HOLD = 0x064
+SWEEP_INTERVAL = 0x068
 HASH_KEY = 0x080
 COUNTER = 0x100
 
@@ -33,18 +38,135 @@ STATUS_CLEAR_BUSY = 1 << 0
 STATUS_LOAD_BUSY = 1 << 1
 STATUS_IMAGE_VALID = 1 << 2
 STATUS_LOAD_ERROR = 1 << 3
+STATUS_TABLE_ERROR = 1 << 4
 
 INT_LOAD_DONE = 1 << 0
 INT_CLEAR_DONE = 1 << 1
 INT_ALERT_LOST = 1 << 2
 INT_LOAD_ERROR = 1 << 3
+INT_TABLE_ERROR = 1 << 4
 
 RESET_VALUES = {
     CTRL: 0, TTL_FLOOR: 0, POLICY: 0, BUCKET_LOG2: 8, QUANTUM: 2048, TIME_PRESCALE: 0xFFFF,
     TIMEOUT_EST: 0xFFFF, TIMEOUT_SYN: 0xFFFF, TIMEOUT_CLOSED: 0xFFFF, CLASS_HOST: 0,
-    INT_MASK: 0, GENERATION: 0,
+    INT_MASK: 0, GENERATION: 0, TIMEOUT_HOLD: 0xFFFF, SWEEP_INTERVAL: 0,
 }
 
 # the standard 40-byte Toeplitz key of receive-side scaling
 HASH_KEY_DEFAULT = int(
     "6d5a56da255b0ec24167253d43a38fb0d0ca2bcbae7b30b477cb2da38030f20c6a42b73bbeac01fa", 16)
+
+COUNTERS = 60
+LARGEST_BUCKET_LOG2 = {"large": 18, "small": 16}
+
+
+# REGISTER MAP
+# (offset, name, access, fields); a field is (name, lsb, width, reset)
+
+def _map():
+    rows = [
+        (ID, "ID", "RO", [("id", 0, 32, ID_VALUE)]),
+        (BUILD, "BUILD", "RO", [("engines", 0, 8, None), ("mshrs", 8, 8, None), ("small", 16, 1, None)]),
+        (CTRL, "CTRL", "RW", [("enable", 0, 1, 0)]),
+        (CMD, "CMD", "WO", [("clear", 0, 1, 0), ("load", 1, 1, 0), ("snapshot", 2, 1, 0)]),
+        (STATUS, "STATUS", "RO", [("clear_busy", 0, 1, 0), ("load_busy", 1, 1, 0), ("image_valid", 2, 1, 0),
+                                  ("load_error", 3, 1, 0), ("table_error", 4, 1, 0)]),
+        (FREE_CELLS, "FREE_CELLS", "RO", [("free_cells", 0, 12, None)]),
+        (INT_STATUS, "INT_STATUS", "W1C", [("load_done", 0, 1, 0), ("clear_done", 1, 1, 0),
+                                           ("alert_lost", 2, 1, 0), ("load_error", 3, 1, 0),
+                                           ("table_error", 4, 1, 0)]),
+        (INT_MASK, "INT_MASK", "RW", [("load_done", 0, 1, 0), ("clear_done", 1, 1, 0),
+                                      ("alert_lost", 2, 1, 0), ("load_error", 3, 1, 0),
+                                      ("table_error", 4, 1, 0)]),
+        (TTL_FLOOR, "TTL_FLOOR", "RW", [("ttl_floor", 0, 8, 0)]),
+        (POLICY, "POLICY", "RW", [("fail_closed", 0, 1, 0), ("midstream", 1, 2, 0)]),
+        (BUCKET_LOG2, "BUCKET_LOG2", "RW", [("bucket_log2", 0, 5, 8)]),
+        (QUANTUM, "QUANTUM", "RW", [("quantum", 0, 16, 2048)]),
+        (GENERATION, "GENERATION", "RO", [("generation", 0, 8, 0)]),
+        (START_STATE, "START_STATE", "RO", [("start_state", 0, 12, 0)]),
+        (TIME_PRESCALE, "TIME_PRESCALE", "RW", [("time_prescale", 0, 16, 0xFFFF)]),
+        (TIMEOUT_EST, "TIMEOUT_EST", "RW", [("timeout_est", 0, 16, 0xFFFF)]),
+        (TIMEOUT_SYN, "TIMEOUT_SYN", "RW", [("timeout_syn", 0, 16, 0xFFFF)]),
+        (TIMEOUT_CLOSED, "TIMEOUT_CLOSED", "RW", [("timeout_closed", 0, 16, 0xFFFF)]),
+        (CLASS_HOST, "CLASS_HOST", "RW", [("class_host", 0, 23, 0)]),
+        (TIMEOUT_HOLD, "TIMEOUT_HOLD", "RW", [("timeout_hold", 0, 16, 0xFFFF)]),
+        (SWEEP_INTERVAL, "SWEEP_INTERVAL", "RW", [("sweep_interval", 0, 16, 0)]),
+    ]
+    for offset, name in ((BUCKET_BASE, "BUCKET_BASE"), (RECORD_BASE, "RECORD_BASE"),
+                         (IMAGE_BASE, "IMAGE_BASE")):
+        rows.append((offset, name + "_LO", "RW", [("address", 0, 32, 0)]))
+        rows.append((offset + 4, name + "_HI", "RW", [("address", 0, 8, 0)]))
+    for index in range(10):
+        rows.append((HASH_KEY + 4 * index, f"HASH_KEY{index}", "RW", [("key", 0, 32, 0)]))
+    for index in range(COUNTERS):
+        rows.append((COUNTER + 8 * index, f"COUNTER{index}_LO", "RO", [("count", 0, 32, 0)]))
+        rows.append((COUNTER + 8 * index + 4, f"COUNTER{index}_HI", "RO", [("count", 0, 32, 0)]))
+    return sorted(rows)
+
+
+REGISTERS = _map()
+BY_OFFSET = {row[0]: row for row in REGISTERS}
+
+
+def field_mask(fields):
+    mask = 0
+    for _, lsb, width, _ in fields:
+        mask |= ((1 << width) - 1) << lsb
+    return mask
+
+
+def reset_value(fields):
+    return sum((reset or 0) << lsb for _, lsb, _, reset in fields)
+
+
+def unmapped(limit=0x400):
+    return [offset for offset in range(0, limit, 4) if offset not in BY_OFFSET]
+
+
+# RAW AXI4-LITE ACCESSES
+# These drive the port pins directly, so the order of AW and W can be chosen and an address
+# need not be aligned. Use them only while the bench's AXI4-Lite master is idle.
+
+async def _handshake(clock, valid, ready):
+    valid.value = 1
+    while True:
+        await RisingEdge(clock)
+        if int(ready.value):
+            valid.value = 0
+            return
+
+
+async def raw_write(dut, address, data, order="together", gap=3, strobe=0xF):
+    dut.s_axil_awaddr.value = address
+    dut.s_axil_awprot.value = 0
+    dut.s_axil_wdata.value = data & 0xFFFFFFFF
+    dut.s_axil_wstrb.value = strobe
+    address_phase = lambda: _handshake(dut.clk, dut.s_axil_awvalid, dut.s_axil_awready)
+    data_phase = lambda: _handshake(dut.clk, dut.s_axil_wvalid, dut.s_axil_wready)
+    first, second = (data_phase, address_phase) if order == "w_first" else (address_phase, data_phase)
+    leading = cocotb.start_soon(first())
+    if order != "together":
+        await ClockCycles(dut.clk, gap)
+    trailing = cocotb.start_soon(second())
+    await leading
+    await trailing
+    dut.s_axil_bready.value = 1
+    while True:
+        await RisingEdge(dut.clk)
+        if int(dut.s_axil_bvalid.value):
+            response = int(dut.s_axil_bresp.value)
+            dut.s_axil_bready.value = 0
+            return response
+
+
+async def raw_read(dut, address):
+    dut.s_axil_araddr.value = address
+    dut.s_axil_arprot.value = 0
+    await _handshake(dut.clk, dut.s_axil_arvalid, dut.s_axil_arready)
+    dut.s_axil_rready.value = 1
+    while True:
+        await RisingEdge(dut.clk)
+        if int(dut.s_axil_rvalid.value):
+            value, response = int(dut.s_axil_rdata.value), int(dut.s_axil_rresp.value)
+            dut.s_axil_rready.value = 0
+            return value, response

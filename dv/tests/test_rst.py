@@ -1,9 +1,13 @@
 import random
 
+import cocotb
 import pyuvm
 
 from model import frames, ndp, rst
-from tb.env import CACHE_SETS, NdpTest, TestFailure
+from cocotb.triggers import ClockCycles
+
+from tb import regs
+from tb.env import CACHE_SETS, CELLS, NdpTest, TestFailure
 from tb.traffic import Connection
 
 TPID_OUTER = 0x88A8
@@ -45,6 +49,14 @@ class RstTest(NdpTest):
     def reasons(self, since=0):
         return [frames.REASON_NAMES[item.outcome.reason]
                 for item in self.env.scoreboard.outcomes[since:]]
+
+    async def wait_cells(self, limit=40000):
+        """Dropped frames leave no trace on egress, so wait for their cells instead."""
+        start = self.bench.cycle
+        while await self.bench.read(regs.FREE_CELLS) & 0xFFF != CELLS:
+            if self.bench.cycle - start > limit:
+                raise TestFailure(f"buffer cells not all free after {limit} cycles")
+            await ClockCycles(cocotb.top.clk, 200)
 
     def rst_count(self):
         return self.bench.model.counters[rst.CNT_RST]
@@ -99,6 +111,7 @@ class ResetRuleQueuedReverseTest(RstTest):
         await self.send([(frame, port, False, outcome)
                          for (frame, port), outcome in zip(planned, outcomes)])
         await self.drain()
+        await self.wait_cells()
 
         since = len(self.env.scoreboard.outcomes)
         await self.send([(connection.data(0, b"after reset"), 0), (connection.data(1, b"reply"), 1),
