@@ -1,5 +1,4 @@
-import cocotb
-from cocotb.triggers import ClockCycles, RisingEdge
+from cocotb.triggers import ClockCycles
 
 ID = 0x000
 BUILD = 0x004
@@ -124,49 +123,33 @@ def unmapped(limit=0x400):
 
 
 # RAW AXI4-LITE ACCESSES
-# These drive the port pins directly, so the order of AW and W can be chosen and an address
-# need not be aligned. Use them only while the bench's AXI4-Lite master is idle.
+# These use the channels of the bench's AXI4-Lite master directly, so the order of AW and W
+# can be chosen and an address need not be aligned. Use them only while the master is idle.
 
-async def _handshake(clock, valid, ready):
-    valid.value = 1
-    while True:
-        await RisingEdge(clock)
-        if int(ready.value):
-            valid.value = 0
-            return
-
-
-async def raw_write(dut, address, data, order="together", gap=3, strobe=0xF):
-    dut.s_axil_awaddr.value = address
-    dut.s_axil_awprot.value = 0
-    dut.s_axil_wdata.value = data & 0xFFFFFFFF
-    dut.s_axil_wstrb.value = strobe
-    address_phase = lambda: _handshake(dut.clk, dut.s_axil_awvalid, dut.s_axil_awready)
-    data_phase = lambda: _handshake(dut.clk, dut.s_axil_wvalid, dut.s_axil_wready)
-    first, second = (data_phase, address_phase) if order == "w_first" else (address_phase, data_phase)
-    leading = cocotb.start_soon(first())
+async def raw_write(master, address, data, order="together", gap=3, strobe=0xF):
+    interface = master.write_if
+    address_beat = interface.aw_channel._transaction_obj()
+    address_beat.awaddr = address
+    address_beat.awprot = 0
+    data_beat = interface.w_channel._transaction_obj()
+    data_beat.wdata = data & 0xFFFFFFFF
+    data_beat.wstrb = strobe
+    beats = [(interface.aw_channel, address_beat), (interface.w_channel, data_beat)]
+    if order == "w_first":
+        beats.reverse()
+    await beats[0][0].send(beats[0][1])
     if order != "together":
-        await ClockCycles(dut.clk, gap)
-    trailing = cocotb.start_soon(second())
-    await leading
-    await trailing
-    dut.s_axil_bready.value = 1
-    while True:
-        await RisingEdge(dut.clk)
-        if int(dut.s_axil_bvalid.value):
-            response = int(dut.s_axil_bresp.value)
-            dut.s_axil_bready.value = 0
-            return response
+        await ClockCycles(interface.clock, gap)
+    await beats[1][0].send(beats[1][1])
+    response = await interface.b_channel.recv()
+    return int(response.bresp)
 
 
-async def raw_read(dut, address):
-    dut.s_axil_araddr.value = address
-    dut.s_axil_arprot.value = 0
-    await _handshake(dut.clk, dut.s_axil_arvalid, dut.s_axil_arready)
-    dut.s_axil_rready.value = 1
-    while True:
-        await RisingEdge(dut.clk)
-        if int(dut.s_axil_rvalid.value):
-            value, response = int(dut.s_axil_rdata.value), int(dut.s_axil_rresp.value)
-            dut.s_axil_rready.value = 0
-            return value, response
+async def raw_read(master, address):
+    interface = master.read_if
+    address_beat = interface.ar_channel._transaction_obj()
+    address_beat.araddr = address
+    address_beat.arprot = 0
+    await interface.ar_channel.send(address_beat)
+    response = await interface.r_channel.recv()
+    return int(response.rdata), int(response.rresp)

@@ -45,10 +45,21 @@ def readback_ok(offset, written, observed, mask):
 
 
 class RegisterTest(NdpTest):
+    problems = None
+
+    def problem(self, text):
+        """Register checks go on after a mismatch, so one run lists them all."""
+        self.logger.error(text)
+        self.problems = (self.problems or []) + [text]
+
+    def finish(self):
+        if self.problems:
+            raise TestFailure(f"{len(self.problems)} register problems, first: {self.problems[0]}")
+
     async def expect(self, address, expected, what):
         observed = await self.bench.read(address)
         if observed != expected:
-            raise TestFailure(f"{what} at {address:#05x}: read {observed:#010x}, expected {expected:#010x}")
+            self.problem(f"{what} at {address:#05x}: read {observed:#010x}, expected {expected:#010x}")
 
 
 @pyuvm.test()
@@ -64,15 +75,16 @@ class RegisterAccessTest(RegisterTest):
         # first cycle after reset: a raw write and a raw read
         dut.rst_n.value = 0
         await ClockCycles(dut.clk, 5)
-        dut.rst_n.value = 1
+        write = cocotb.start_soon(regs.raw_write(bench.ctl, regs.QUANTUM, 0x0777))
         await RisingEdge(dut.clk)
+        dut.rst_n.value = 1
         released = bench.cycle
-        response = await regs.raw_write(dut, regs.QUANTUM, 0x0777)
-        value, read_response = await regs.raw_read(dut, regs.QUANTUM)
-        self.logger.info(f"write and read issued in the first cycle after reset took "
+        response = await write
+        value, read_response = await regs.raw_read(bench.ctl, regs.QUANTUM)
+        self.logger.info(f"write queued at reset release and read back took "
                          f"{bench.cycle - released} cycles")
         if (response, read_response, value) != (OKAY, OKAY, 0x0777):
-            raise TestFailure(f"first-cycle access: responses {response}/{read_response}, read {value:#x}")
+            self.problem(f"first-cycle access: responses {response}/{read_response}, read {value:#x}")
         await bench.write(regs.QUANTUM, 2048)
 
         # reset values, reserved bits included
@@ -91,7 +103,7 @@ class RegisterAccessTest(RegisterTest):
                 await bench.write(offset, written)
                 observed = await bench.read(offset)
                 if not readback_ok(offset, value, observed, mask):
-                    raise TestFailure(f"{name}: wrote {written:#010x}, read {observed:#010x}")
+                    self.problem(f"{name}: wrote {written:#010x}, read {observed:#010x}")
             reserved = ~mask & 0xFFFFFFFF
             if offset not in PATTERNS and reserved:
                 await bench.write(offset, reserved)
@@ -109,20 +121,20 @@ class RegisterAccessTest(RegisterTest):
 
         # unmapped and unaligned addresses
         for offset in regs.unmapped() + [0x1000, 0x8000, 0xFFFC]:
-            value, response = await regs.raw_read(dut, offset)
+            value, response = await regs.raw_read(bench.ctl, offset)
             if value or response != OKAY:
-                raise TestFailure(f"unmapped {offset:#06x}: read {value:#x}, response {response}")
-            if await regs.raw_write(dut, offset, 0xFFFFFFFF) != OKAY:
-                raise TestFailure(f"unmapped {offset:#06x}: write response not OKAY")
+                self.problem(f"unmapped {offset:#06x}: read {value:#x}, response {response}")
+            if await regs.raw_write(bench.ctl, offset, 0xFFFFFFFF) != OKAY:
+                self.problem(f"unmapped {offset:#06x}: write response not OKAY")
         for offset, name, access, fields in regs.REGISTERS:
             if access != "RW":
                 continue
             for skew in (1, 2, 3):
-                if await regs.raw_write(dut, offset + skew, 0xFFFFFFFF) != OKAY:
-                    raise TestFailure(f"unaligned write {offset + skew:#05x}: response not OKAY")
-                value, response = await regs.raw_read(dut, offset + skew)
+                if await regs.raw_write(bench.ctl, offset + skew, 0xFFFFFFFF) != OKAY:
+                    self.problem(f"unaligned write {offset + skew:#05x}: response not OKAY")
+                value, response = await regs.raw_read(bench.ctl, offset + skew)
                 if value or response != OKAY:
-                    raise TestFailure(f"unaligned read {offset + skew:#05x}: {value:#x}, response {response}")
+                    self.problem(f"unaligned read {offset + skew:#05x}: {value:#x}, response {response}")
         for offset, name, access, fields in regs.REGISTERS:
             if access in ("RW", "RO") and offset < regs.COUNTER:
                 await self.expect(offset, values[offset], f"{name} after unmapped and unaligned writes")
@@ -130,10 +142,11 @@ class RegisterAccessTest(RegisterTest):
         # AW and W in either order
         for order, value in (("aw_first", 0x0101), ("w_first", 0x0202), ("together", 0x0303)):
             for gap in (1, 4):
-                if await regs.raw_write(dut, regs.QUANTUM, value + gap, order=order, gap=gap) != OKAY:
-                    raise TestFailure(f"{order} write: response not OKAY")
+                if await regs.raw_write(bench.ctl, regs.QUANTUM, value + gap, order=order, gap=gap) != OKAY:
+                    self.problem(f"{order} write: response not OKAY")
                 await self.expect(regs.QUANTUM, value + gap, f"QUANTUM written {order}")
         await bench.write(regs.QUANTUM, 2048)
+        self.finish()
         await super().bring_up()
 
     async def body(self):
