@@ -1,9 +1,15 @@
+import os
+import random
+
 import cocotb
 import pyuvm
-from cocotb.triggers import ClockCycles, RisingEdge
+from cocotb.triggers import ClockCycles, FallingEdge, RisingEdge
+from cocotbext.axi import AxiResp
 
+from model import dfa as dfa_model
+from model import ndp
 from tb import regs
-from tb.env import CELLS, ENGINES, MSHRS, SMALL, NdpTest, TestFailure
+from tb.env import CASES, CELLS, ENGINES, IMAGE_BASE, MSHRS, SMALL, NdpTest, TestFailure
 from tb.traffic import Connection
 
 
@@ -115,3 +121,251 @@ class EnableMidFrameTest(NdpTest):
             raise TestFailure("a frame was taken while disabled")
         await bench.enable(True)
         await self.send(connection.close())
+
+
+# STREAM PORTS AT FRAME BOUNDARIES
+
+class StreamWatch:
+    """Whether a stream port is inside a frame, sampled in mid-cycle."""
+
+    def __init__(self, dut, prefix):
+        self.valid = getattr(dut, f"{prefix}_tvalid")
+        self.ready = getattr(dut, f"{prefix}_tready")
+        self.last = getattr(dut, f"{prefix}_tlast")
+        self.clock = dut.clk
+        self.inside = False
+        self.beats = 0
+        self.task = cocotb.start_soon(self.run())
+
+    async def run(self):
+        while True:
+            await FallingEdge(self.clock)
+            if int(self.valid.value) and int(self.ready.value):
+                self.beats += 1
+                self.inside = not int(self.last.value)
+
+
+async def wait_inside(dut, watch, limit=20000):
+    for _ in range(limit):
+        await FallingEdge(dut.clk)
+        if watch.inside and int(watch.valid.value):
+            return
+    raise TestFailure(f"no frame was in flight on {watch.valid._name} within {limit} cycles")
+
+
+@pyuvm.test()
+class EnableMidFrameAllPortsTest(NdpTest):
+    """Enable cleared and set again while a frame is half through each stream port: ingress
+    takes the frame whole, egress and alerts drain while disabled (L2)."""
+
+    rx_valid = 0.3
+    tx_ready = 0.15
+
+    async def body(self):
+        bench = self.bench
+        dut = cocotb.top
+        watches = {name: StreamWatch(dut, name) for name in ("s_axis_rx", "m_axis_tx", "m_axis_alert")}
+        connection = Connection("10.1.2.1", "10.1.2.2", 40002, 80)
+        await self.send(connection.handshake())
+        await self.drain()
+
+        # egress: a long forwarded frame under backpressure, enable cleared then set inside it
+        await self.send([(connection.data(0, bytes(3000)), 0), (connection.data(0, bytes(3000)), 0)])
+        await wait_inside(dut, watches["m_axis_tx"])
+        await bench.enable(False)
+        await ClockCycles(dut.clk, 30)
+        if not watches["m_axis_tx"].inside:
+            raise TestFailure("egress frame ended within 30 cycles; backpressure too light to test")
+        await bench.enable(True)
+        await self.drain()
+
+        # alerts: one packet with several matches, enable cleared inside an alert
+        bench.sink_backpressure(1.0, alert_fraction=0.1)
+        await self.send([(connection.data(0, b"attack GET /ad foobaz"), 0), (connection.ack(1), 1)])
+        await wait_inside(dut, watches["m_axis_alert"])
+        await bench.enable(False)
+        await self.drain()
+        if watches["m_axis_alert"].inside:
+            raise TestFailure("alert stream stopped inside an alert while disabled")
+
+        # ingress: clear and set enable while a frame is half taken
+        await bench.enable(True)
+        bench.sink_backpressure(self.tx_ready)
+        await self.send([(connection.data(0, bytes(4000)), 0)])
+        await wait_inside(dut, watches["s_axis_rx"])
+        await bench.enable(False)
+        await ClockCycles(dut.clk, 5)
+        await bench.enable(True)
+        await self.send([(connection.data(0, b"after the toggle"), 0)] + connection.close())
+        await self.drain()
+        for name, watch in watches.items():
+            self.logger.info(f"{name}: {watch.beats} beats")
+
+
+# RESET WITH BURSTS OPEN
+
+class AxiWatch:
+    """Reads outstanding and write bursts part sent on the DRAM port, sampled in mid-cycle."""
+
+    def __init__(self, dut):
+        self.dut = dut
+        self.reads = 0
+        self.write_beats = 0
+        self.task = cocotb.start_soon(self.run())
+
+    async def run(self):
+        dut = self.dut
+        while True:
+            await FallingEdge(dut.clk)
+            if not int(dut.rst_n.value):
+                self.reads = self.write_beats = 0
+                continue
+            if int(dut.m_axi_arvalid.value) and int(dut.m_axi_arready.value):
+                self.reads += 1
+            if int(dut.m_axi_rvalid.value) and int(dut.m_axi_rready.value) and int(dut.m_axi_rlast.value):
+                self.reads -= 1
+            if int(dut.m_axi_wvalid.value) and int(dut.m_axi_wready.value):
+                self.write_beats = 0 if int(dut.m_axi_wlast.value) else self.write_beats + 1
+
+
+@pyuvm.test()
+class ResetOpenBurstsTest(NdpTest):
+    """Reset while an ingress frame, an egress frame, DRAM reads and a write burst are all half
+    done, with every AXI model reset by rst_n; then a register access in the first cycle, table
+    clear, image load and checked traffic (L2)."""
+
+    bucket_log2 = 12
+    watchdog_cycles = 800000
+
+    async def body(self):
+        bench = self.bench
+        dut = cocotb.top
+        rx = StreamWatch(dut, "s_axis_rx")
+        tx = StreamWatch(dut, "m_axis_tx")
+        dram = AxiWatch(dut)
+        bench.sink_backpressure(0.3)
+        bench.dram.backpressure(0.5)
+        rng = random.Random(23)
+
+        # many flows on few cache sets, so misses and write-backs keep the DRAM port busy
+        connections = [Connection(f"10.3.{index >> 4}.{index & 15}", "10.3.200.1", 30000 + index, 80,
+                                  rng=rng) for index in range(96)]
+        traffic = []
+        for connection in connections:
+            traffic += connection.handshake()
+        for round_index in range(3):
+            for connection in connections:
+                traffic.append((connection.data(0, bytes(rng.randrange(200, 1400))), 0))
+        await self.send(traffic)
+
+        found = False
+        for _ in range(200000):
+            await FallingEdge(dut.clk)
+            if rx.inside and tx.inside and dram.reads > 0 and dram.write_beats > 0:
+                found = True
+                break
+        self.logger.info(f"open at reset: ingress {rx.inside}, egress {tx.inside}, reads "
+                         f"{dram.reads}, write beats {dram.write_beats}")
+        if not found:
+            raise TestFailure("never had every port inside a burst at once")
+
+        dut.rst_n.value = 0
+        await ClockCycles(dut.clk, 2)
+        bench.rx.clear()
+        bench.tx.clear()
+        bench.alert.clear()
+        self.env.scoreboard.clear()
+        bench.rsts.expected.clear()
+        config = bench.model.config
+        bench.model = ndp.Model(ndp.Config(hash_key=config.hash_key, cache_sets=config.cache_sets))
+        await ClockCycles(dut.clk, 8)
+        read = cocotb.start_soon(bench.read(regs.CTRL))
+        await RisingEdge(dut.clk)
+        dut.rst_n.value = 1
+        if await read != 0:
+            raise TestFailure("CTRL read in the first cycle after reset")
+
+        bench.sink_backpressure(self.tx_ready)
+        bench.dram.backpressure(self.dram_ready)
+        await self.bring_up()
+        if await bench.read(regs.FREE_CELLS) & 0xFFF != CELLS:
+            raise TestFailure("buffer cells not all free after reset")
+        for connection in connections[:16]:
+            connection.seq = [rng.getrandbits(32), rng.getrandbits(32)]
+            await self.send(connection.handshake() + [(connection.data(0, b"attack after reset"), 0)]
+                            + connection.close())
+
+
+# IMAGE LOAD WITH AN ERROR RESPONSE
+
+def inject_read_error(bench, beat_index):
+    """SLVERR on one beat of the loader's reads (ID 6'h20), counted from the load start."""
+    channel = bench.dram.read_if.r_channel
+    original = channel.send
+    state = {"beats": 0, "armed": True}
+
+    async def send(response):
+        if state["armed"] and int(response.rid) == 0x20:
+            if state["beats"] == beat_index:
+                response.rresp = AxiResp.SLVERR
+                state["armed"] = False
+            state["beats"] += 1
+        await original(response)
+    channel.send = send
+    return state
+
+
+@pyuvm.test()
+class LoadErrorResponseTest(NdpTest):
+    """An error response on the image read sets the load error and its interrupt, writes no
+    table, and leaves the old image in use."""
+
+    async def body(self):
+        bench = self.bench
+        dut = cocotb.top
+        connection = Connection("10.4.0.1", "10.4.0.2", 40100, 80)
+        await self.send(connection.handshake() + [(connection.data(0, b"attack"), 0), (connection.ack(1), 1)])
+        await self.drain()
+        generation = await bench.read(regs.GENERATION)
+        start_state = await bench.read(regs.START_STATE)
+        writes = []
+
+        async def count_writes():
+            while True:
+                await FallingEdge(dut.clk)
+                if int(dut.tab.wr_valid.value):
+                    writes.append(bench.cycle)
+        counter = cocotb.start_soon(count_writes())
+
+        # header beat in error, then a transition row in error, each with a new rule set in DRAM
+        other = dfa_model.build_dfa(dfa_model.load_rules(os.path.join(CASES, "rules_wide.txt")))
+        bench.dram.write(IMAGE_BASE, other.image())
+        await bench.write(regs.INT_MASK, regs.INT_LOAD_ERROR)
+        for beat_index, check_writes in ((0, True), (200, False)):
+            state = inject_read_error(bench, beat_index)
+            writes.clear()
+            await bench.write(regs.CMD, regs.CMD_LOAD)
+            status = await bench.wait_status_clear(regs.STATUS_LOAD_BUSY)
+            if state["armed"]:
+                raise TestFailure(f"the load never read beat {beat_index}")
+            if not status & regs.STATUS_LOAD_ERROR:
+                raise TestFailure(f"error on beat {beat_index}: STATUS {status:#x} without load error")
+            if not await bench.read(regs.INT_STATUS) & regs.INT_LOAD_ERROR or not int(dut.irq.value):
+                raise TestFailure(f"error on beat {beat_index}: no load-error interrupt")
+            if check_writes and writes:
+                raise TestFailure(f"{len(writes)} table writes after an error on the header")
+            if await bench.read(regs.GENERATION) != generation or \
+                    await bench.read(regs.START_STATE) != start_state:
+                raise TestFailure(f"error on beat {beat_index}: generation or start state moved")
+            await bench.write(regs.INT_STATUS, regs.INT_LOAD_ERROR)
+        counter.cancel()
+        await bench.write(regs.INT_MASK, 0)
+
+        # the old rules still scan: the model keeps the first image
+        await self.send([(connection.data(0, b"GET /ad and attack"), 0), (connection.ack(1), 1)])
+        await self.drain()
+        await bench.enable(False)
+        await bench.load_image("rules_wide.txt")
+        await bench.enable(True)
+        await self.send([(connection.data(0, b"user=abc&pass"), 0), (connection.ack(1), 1)]
+                        + connection.close())

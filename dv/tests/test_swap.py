@@ -1,3 +1,4 @@
+import os
 import random
 
 import cocotb
@@ -7,7 +8,7 @@ from cocotb.triggers import ClockCycles, FallingEdge
 from model import dfa as dfa_model
 from model import frames, ndp
 from tb import regs
-from tb.env import IMAGE_BASE, SMALL, NdpTest, TestFailure
+from tb.env import CASES, IMAGE_BASE, SMALL, NdpTest, TestFailure
 from tb.scoreboard import alert_key
 from tb.traffic import Connection
 
@@ -25,6 +26,17 @@ def payload(rng, size):
 def imix_size(rng):
     sizes = [size for size, weight in IMIX for _ in range(weight)]
     return rng.choice(sizes)
+
+
+def full_size_dfa(rules_file):
+    """The rule set's DFA padded with unreachable states to 4,096 rows, the size the pause
+    target is given for."""
+    dfa = dfa_model.build_dfa(dfa_model.load_rules(os.path.join(CASES, rules_file)))
+    while dfa.n_states < dfa_model.STATES:
+        dfa.next_state.append([dfa.start] * dfa.n_classes)
+        dfa.accept_rules.append([])
+        dfa.mlist_first.append(0)
+    return dfa
 
 
 class PauseMonitor:
@@ -155,8 +167,7 @@ class SwapTest(NdpTest):
 
     def reload_model(self):
         model = self.bench.model
-        rules = dfa_model.load_rules(f"{__import__('tb.env', fromlist=['CASES']).CASES}/{self.rules_file}")
-        dfa = dfa_model.build_dfa(rules)
+        dfa = full_size_dfa(self.rules_file)
         loaded = dfa_model.read_image(dfa.image())
         loaded.source_rules = dfa.rules
         self.bench.dram.write(IMAGE_BASE, dfa.image())
@@ -261,13 +272,15 @@ class SwapMidScanTest(SwapTest):
         await self.swap(planned, before=planned_before)
 
     async def check(self):
-        await super().check()
+        if not self.monitor.pauses:
+            raise TestFailure("no scan pause was seen on the table-write interface")
         first, last, waiting = self.monitor.pauses[0]
         sent = [item for item in self.env.scoreboard.outcomes if item.frame == self.long_frame]
         left = [cycle for frame, _, _, cycle in self.env.scoreboard.egress_frames
                 if frame == self.long_frame]
         self.logger.info(f"long packet in at cycle {sent[0].sent_cycle}, out at {left}, pause "
                          f"{first}..{last}, engines with a job waiting at the end {waiting:#x}")
+        await super().check()
         if not left or left[0] <= last or sent[0].sent_cycle is None or sent[0].sent_cycle >= first:
             raise TestFailure("the long packet was not in the block across the pause")
         if not waiting:
