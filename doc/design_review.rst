@@ -48,7 +48,7 @@ known issues, and the test is in the test plan.
      - ndp_act keeps the end of the last forwarded segment per entry and
        direction and a reset bit; every later verdict of both directions of
        a reset flow is dropped.
-     - Reset bit in ndp_act; RST generation not built yet.
+     - Reset bit in ndp_act; ``test_rst.ResetRuleQueuedReverseTest``.
    * - R4
      - D1 late, D2 held, then an RST at the end of D2: the RST was judged
        before D2 re-entered and dropped as not exact.
@@ -80,9 +80,12 @@ known issues, and the test is in the test plan.
      - critical
      - ``rst_n`` is the ARESETn of every AXI interface; enable acts at frame
        boundaries.
-     - ``test_traffic.ResetMidTrafficTest``, ``test_startup.StartupTest``
+     - ``test_traffic.ResetMidTrafficTest``,
+       ``test_startup.ResetOpenBurstsTest`` (every port inside a burst at
+       reset), ``test_startup.StartupTest`` and ``test_regs.RegisterAccessTest``
        (access in the first cycle after reset),
-       ``test_startup.EnableMidFrameTest``.
+       ``test_startup.EnableMidFrameTest``,
+       ``test_startup.EnableMidFrameAllPortsTest``.
    * - L3
      - Records written before a table swap kept old-table states and were
        rescanned in the new table.
@@ -92,7 +95,7 @@ known issues, and the test is in the test plan.
        as a flagged restart.
      - ``test_retrans.ImageReloadRetransTest`` (records written before an
        image load rescan as a flagged restart with only the CRC compared);
-       the swap under traffic is not built yet.
+       ``test_swap.SwapMidScanTest`` (the same across a swap under traffic).
    * - L4
      - Four flows with held segments pinned a whole set, and the
        retransmissions that would fill their gaps queued behind MSHRs that
@@ -120,7 +123,8 @@ known issues, and the test is in the test plan.
      - critical
      - The loader stages 256 rows before pausing and has priority on the read
        address channel; misses continue behind it.
-     - Not built yet (swap under traffic).
+     - ``test_swap.SwapPauseCachedTest``, ``test_swap.SwapPauseRandomSynTest``
+       (pause measured against 4,300 cycles).
    * - B2
      - Tags, pins and cell counts took about eight accesses per minimum-size
        packet on single-port arrays.
@@ -140,7 +144,8 @@ known issues, and the test is in the test plan.
        drain.
      - major
      - Restart alerts are one beat.
-     - Alert format; swap test not built yet.
+     - Alert format; ``test_swap.SwapPauseCachedTest`` (restart alerts counted,
+       none lost, alert sink at full rate).
    * - B5
      - Least-queued binding overloaded one engine with three backlogged
        flows.
@@ -182,7 +187,7 @@ known issues, and the test is in the test plan.
      - major
      - The end of the last forwarded segment only moves forward and is
        loaded from the record's N at a fill.
-     - ndp_act per-entry state; RST generation not built yet.
+     - ndp_act per-entry state; ``test_rst.ResetAfterRetransAndRefillTest``.
 
 Review of the plan changes
 --------------------------
@@ -221,7 +226,8 @@ write-back race with two-beat bucket reads held.
        direction's N at a fill or by a forwarded segment, and cleared by a
        new connection. Without it the RST uses the offending packet's own
        sequence or ACK.
-     - ndp_act per-direction valid bit; RST generation not built yet.
+     - ndp_act per-direction valid bit; ``test_rst.ResetAfterRetransAndRefillTest``
+       (reverse end after a refill against a lagging ACK).
    * - C3
      - The pin can be released before the two RSTs are built, and a refill
        in between would give them the new flow's values.

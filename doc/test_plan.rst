@@ -27,6 +27,55 @@ Top-level tests
      - a bad image header sets the load error and writes no table
    * - ``test_startup.EnableMidFrameTest``
      - enable cleared and set in mid-frame acts at frame boundaries (L2)
+   * - ``test_startup.EnableMidFrameAllPortsTest``
+     - enable cleared and set while a frame is half through the ingress, egress
+       and alert ports: ingress takes the frame whole, egress and alerts drain
+       while disabled (L2)
+   * - ``test_startup.ResetOpenBurstsTest``
+     - reset in a cycle with an ingress frame, an egress frame, DRAM reads and a
+       DRAM write burst all half done, every AXI model reset by ``rst_n``, then
+       a register read in the first cycle, table clear, image load and checked
+       traffic (L2)
+   * - ``test_startup.LoadErrorResponseTest``
+     - SLVERR on the image header and on a transition row: load error, its
+       interrupt, no table write after the header error, generation and start
+       state kept, and the old rules still scanning
+   * - ``test_regs.RegisterAccessTest``
+     - a write in the first cycle after reset, every register's reset value,
+       every RW field written and read back with its reserved bits 0, RO
+       registers and counters ignoring writes, CMD reading 0, unmapped and
+       unaligned addresses reading 0 with OKAY, AW before W and W before AW
+   * - ``test_regs.InterruptAndSnapshotTest``
+     - clear and load done in ``INT_STATUS``, W1C of one bit, ``irq`` as the
+       masked OR, counters that change only at a snapshot
+   * - ``test_regs.RegisterHeaderTest``
+     - every offset, field mask, shift and reset value of ``sw/ndp_regs.h``
+       against the register table of the specification, and the reset values
+       read from the block
+   * - ``test_alerts.AlertLayoutTest``
+     - IPv4 match alerts of three beats and IPv6 of four, five matches in one
+       packet giving four alerts with the overflow flag, from both directions
+   * - ``test_alerts.RestartBeforeMatchTest``
+     - after an image load a direction's restart alert leaves ahead of the match
+       alerts of the same packet
+   * - ``test_alerts.AlertOverflowTest``
+     - the alert sink stopped: alerts past the FIFO dropped and counted
+       (counter 4, ``INT_STATUS`` bit 2), every frame still leaves, and the sent
+       and lost counts add up to the model's alerts
+   * - ``test_rst.ResetRuleQueuedReverseTest``
+     - a reset rule hit while the reverse direction has an 8,000-byte segment in
+       scan and two more queued: the queued ones are dropped with
+       ``RESET_FLOW``, the RST to the sender carries the reverse end before
+       them, both RSTs dissected by tshark, later packets refused (R3)
+   * - ``test_rst.RstHeadersTest``
+     - RSTs of IPv4 and IPv6 flows with zero, one and two VLAN tags from either
+       end: sequence, acknowledgment, flags, checksums, addresses, ports, tags
+       and egress port against the model, counter 59
+   * - ``test_rst.ResetAfterRetransAndRefillTest``
+     - the RST to the receiver after a verified retransmission keeps the end of
+       the last forwarded segment, and after an evict and refill the RST to the
+       sender takes the reverse end from the record's N rather than a lagging
+       ACK (P4, C2)
    * - ``test_flow.HandshakeAlertCloseTest``
      - handshake, data, a match alert, close
    * - ``test_flow.SignatureThreeSegmentsTest``
@@ -93,6 +142,19 @@ Top-level tests
    * - ``test_retrans.RandomRetransTest``
      - random resends over four flows, some altered or running past N, with
        partial ACKs that free record slots out of sequence order
+   * - ``test_swap.SwapPauseCachedTest``
+     - an image load of 4,096 states under cached IMIX at line rate, the pause
+       measured on the table-write interface against 4,300 cycles, one restart
+       alert for each stored direction with the alert sink at full rate and none
+       lost (B1, B4)
+   * - ``test_swap.SwapPauseRandomSynTest``
+     - the same with 30% random-tuple SYNs competing for DRAM reads (B1, C1)
+   * - ``test_swap.SwapMidScanTest``
+     - a swap while an 8,000-byte packet is scanned (abandoned and rescanned
+       with the new table) and an 8,000-byte retransmission rescanned, a job
+       waiting at an engine as the pause ends, and records written before the
+       swap resent after it as a flagged restart with only the CRC compared, an
+       altered resend ``OVERLAP`` (L3)
    * - ``test_traffic.RandomMixedTest``, ``RandomV6Test``
      - random traffic of many flows, IPv4 and IPv6, against the model and
        Python's re on the streams rebuilt from egress
@@ -142,11 +204,5 @@ is written against the rule already in the specification.
   held segments with at most three ways pinned (L4, P2), D1 late, D2 held,
   then an RST at the end of D2 at several delays (R4), a closed flow's held
   segments freed (C4).
-* A reset rule hit while the reverse direction has queued segments, both
-  RSTs checked by tshark (R3); the RST after a retransmission and after a
-  refill (P4, C2, C3).
-* A swap in mid-packet, in mid-retransmission and with unacknowledged
-  records (L3); the swap pause at line rate with cached IMIX and with 30%
-  random SYNs (B1, C1); restart alerts counted (B4).
 * The 50 Gb/s IMIX target with 32 backlogged flows, with per-engine load and
   queue depth (B5).
