@@ -7,9 +7,9 @@ from cocotb.triggers import ClockCycles, FallingEdge, RisingEdge
 from cocotbext.axi import AxiResp
 
 from model import dfa as dfa_model
-from model import ndp
+from model import frames, ndp
 from tb import regs
-from tb.env import CASES, CELLS, ENGINES, IMAGE_BASE, MSHRS, SMALL, NdpTest, TestFailure
+from tb.env import CACHE_SETS, CASES, CELLS, ENGINES, IMAGE_BASE, MSHRS, SMALL, NdpTest, TestFailure
 from tb.traffic import Connection
 
 
@@ -228,6 +228,26 @@ class AxiWatch:
                 self.write_beats = 0 if int(dut.m_axi_wlast.value) else self.write_beats + 1
 
 
+def crowded_flows(model, count, rng, sets=2):
+    chosen, per_bucket, targets = [], {}, []
+    server = frames.mapped_v4(0x0A03C801) << 16 | 80
+    while len(chosen) < count:
+        number = rng.getrandbits(20)
+        address = 0x0A000000 | (3 + (number >> 16)) << 16 | (number & 0xFFFF)
+        port = rng.randrange(1024, 65535)
+        client = frames.mapped_v4(address) << 16 | port
+        low, high = sorted((client, server))
+        bucket = model.bucket_of((low >> 16, high >> 16, low & 0xFFFF, high & 0xFFFF))
+        cache_set = bucket % CACHE_SETS
+        if len(targets) < sets and cache_set not in targets:
+            targets.append(cache_set)
+        if cache_set in targets and per_bucket.get(bucket, 0) < 3:
+            per_bucket[bucket] = per_bucket.get(bucket, 0) + 1
+            dotted = ".".join(str(address >> shift & 0xFF) for shift in (24, 16, 8, 0))
+            chosen.append(Connection(dotted, "10.3.200.1", port, 80, rng=rng))
+    return chosen
+
+
 @pyuvm.test()
 class ResetOpenBurstsTest(NdpTest):
     """Reset while an ingress frame, an egress frame, DRAM reads and a write burst are all half
@@ -247,9 +267,8 @@ class ResetOpenBurstsTest(NdpTest):
         bench.dram.backpressure(0.5)
         rng = random.Random(23)
 
-        # many flows on few cache sets, so misses and write-backs keep the DRAM port busy
-        connections = [Connection(f"10.3.{index >> 4}.{index & 15}", "10.3.200.1", 30000 + index, 80,
-                                  rng=rng) for index in range(96)]
+        # many flows on two cache sets, so misses and write-backs keep the DRAM port busy
+        connections = crowded_flows(bench.model, 40, rng)
         traffic = []
         for connection in connections:
             traffic += connection.handshake()
@@ -259,7 +278,7 @@ class ResetOpenBurstsTest(NdpTest):
         await self.send(traffic)
 
         found = False
-        for _ in range(200000):
+        for _ in range(60000):
             await FallingEdge(dut.clk)
             if rx.inside and tx.inside and dram.reads > 0 and dram.write_beats > 0:
                 found = True
