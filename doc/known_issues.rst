@@ -40,6 +40,22 @@ Verification gaps
   does not have, which simulation and synthesis both discard.
 * ``test_flow.SignatureMiddleLastTest`` fails in both builds because the
   out-of-order table is not built (listed in ``dv/tests/known_failures.txt``).
+* The three ``test_rst`` tests, ``test_flow.BlockAndResetRuleTest`` and
+  ``test_flow.ReconnectAfterResetRuleTest`` fail because RST generation is not
+  built: the model predicts two RSTs for each reset verdict and counter 59.
+* ``test_regs.RegisterAccessTest``, ``test_regs.RegisterHeaderTest`` and
+  ``test_startup.StartupTest`` fail because the block and the register header
+  do not have ``TIMEOUT_HOLD``, ``SWEEP_INTERVAL`` and the table-error bits yet.
+* ``test_swap.SwapMidScanTest`` fails because the loader waits for every engine
+  to go idle before it pauses them, so a packet in scan is not abandoned and
+  ends with the old table (its alert carries the old generation).
+* ``test_startup.LoadErrorResponseTest`` fails because an SLVERR on a
+  transition row of the image does not set ``STATUS.load_error``. The same
+  error on the header does.
+* The choices of the RST that the specification does not fix yet (flags, ACK
+  without the ACK flag, TTL, IPv4 ID, padding, tdest and reason) are named
+  constants in ``dv/model/rst.py``, each taken as widely as the requirements
+  allow.
 * The model does not predict the hit and miss counters, and random traffic
   avoids reset rules and reconnections, whose outcome depends on timing
   across directions (both have directed tests).

@@ -204,28 +204,29 @@ class EnableMidFrameAllPortsTest(NdpTest):
 
 # RESET WITH BURSTS OPEN
 
-class AxiWatch:
-    """Reads outstanding and write bursts part sent on the DRAM port, sampled in mid-cycle."""
+class OpenBursts:
+    """Frames and bursts part done on the ingress, egress and DRAM ports, updated once a cycle
+    in mid-cycle by the caller."""
 
     def __init__(self, dut):
         self.dut = dut
+        self.rx_inside = self.tx_inside = False
         self.reads = 0
         self.write_beats = 0
-        self.task = cocotb.start_soon(self.run())
 
-    async def run(self):
+    def sample(self):
         dut = self.dut
-        while True:
-            await FallingEdge(dut.clk)
-            if not int(dut.rst_n.value):
-                self.reads = self.write_beats = 0
-                continue
-            if int(dut.m_axi_arvalid.value) and int(dut.m_axi_arready.value):
-                self.reads += 1
-            if int(dut.m_axi_rvalid.value) and int(dut.m_axi_rready.value) and int(dut.m_axi_rlast.value):
-                self.reads -= 1
-            if int(dut.m_axi_wvalid.value) and int(dut.m_axi_wready.value):
-                self.write_beats = 0 if int(dut.m_axi_wlast.value) else self.write_beats + 1
+        if int(dut.s_axis_rx_tvalid.value) and int(dut.s_axis_rx_tready.value):
+            self.rx_inside = not int(dut.s_axis_rx_tlast.value)
+        if int(dut.m_axis_tx_tvalid.value) and int(dut.m_axis_tx_tready.value):
+            self.tx_inside = not int(dut.m_axis_tx_tlast.value)
+        if int(dut.m_axi_arvalid.value) and int(dut.m_axi_arready.value):
+            self.reads += 1
+        if int(dut.m_axi_rvalid.value) and int(dut.m_axi_rready.value) and int(dut.m_axi_rlast.value):
+            self.reads -= 1
+        if int(dut.m_axi_wvalid.value) and int(dut.m_axi_wready.value):
+            self.write_beats = 0 if int(dut.m_axi_wlast.value) else self.write_beats + 1
+        return self.rx_inside and self.tx_inside and self.reads > 0 and self.write_beats > 0
 
 
 def crowded_flows(model, count, rng, sets=2):
@@ -260,9 +261,7 @@ class ResetOpenBurstsTest(NdpTest):
     async def body(self):
         bench = self.bench
         dut = cocotb.top
-        rx = StreamWatch(dut, "s_axis_rx")
-        tx = StreamWatch(dut, "m_axis_tx")
-        dram = AxiWatch(dut)
+        bursts = OpenBursts(dut)
         bench.sink_backpressure(0.3)
         bench.dram.backpressure(0.5)
         rng = random.Random(23)
@@ -280,11 +279,11 @@ class ResetOpenBurstsTest(NdpTest):
         found = False
         for _ in range(60000):
             await FallingEdge(dut.clk)
-            if rx.inside and tx.inside and dram.reads > 0 and dram.write_beats > 0:
+            if bursts.sample():
                 found = True
                 break
-        self.logger.info(f"open at reset: ingress {rx.inside}, egress {tx.inside}, reads "
-                         f"{dram.reads}, write beats {dram.write_beats}")
+        self.logger.info(f"open at reset: ingress {bursts.rx_inside}, egress {bursts.tx_inside}, "
+                         f"reads {bursts.reads}, write beats {bursts.write_beats}")
         if not found:
             raise TestFailure("never had every port inside a burst at once")
 
