@@ -210,6 +210,8 @@ class SwapTest(NdpTest):
         length = self.report_pause()
         if length > PAUSE_LIMIT:
             raise TestFailure(f"swap pause {length} cycles, over the specification's {PAUSE_LIMIT}")
+        if self.stalls:
+            raise TestFailure(f"ingress stalled {self.stalls} cycles at line rate during the swap")
         lost = self.results["counters"][ndp.CNT_ALERT_LOST]
         if lost:
             raise TestFailure(f"{lost} alerts lost with the alert sink at full rate")
