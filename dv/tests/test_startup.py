@@ -125,32 +125,28 @@ class EnableMidFrameTest(NdpTest):
 
 # STREAM PORTS AT FRAME BOUNDARIES
 
-class StreamWatch:
-    """Whether a stream port is inside a frame, sampled in mid-cycle."""
-
-    def __init__(self, dut, prefix):
-        self.valid = getattr(dut, f"{prefix}_tvalid")
-        self.ready = getattr(dut, f"{prefix}_tready")
-        self.last = getattr(dut, f"{prefix}_tlast")
-        self.clock = dut.clk
-        self.inside = False
-        self.beats = 0
-        self.task = cocotb.start_soon(self.run())
-
-    async def run(self):
-        while True:
-            await FallingEdge(self.clock)
-            if int(self.valid.value) and int(self.ready.value):
-                self.beats += 1
-                self.inside = not int(self.last.value)
+def handshake(dut, prefix):
+    """(beat taken, it was the last) on a stream port, sampled in mid-cycle."""
+    taken = int(getattr(dut, f"{prefix}_tvalid").value) and int(getattr(dut, f"{prefix}_tready").value)
+    return taken, taken and int(getattr(dut, f"{prefix}_tlast").value)
 
 
-async def wait_inside(dut, watch, limit=20000):
+async def wait_inside(dut, prefix, limit=20000):
+    """Returns once a beat that is not the last of its frame has been taken."""
     for _ in range(limit):
         await FallingEdge(dut.clk)
-        if watch.inside and int(watch.valid.value):
+        taken, last = handshake(dut, prefix)
+        if taken and not last:
             return
-    raise TestFailure(f"no frame was in flight on {watch.valid._name} within {limit} cycles")
+    raise TestFailure(f"no frame was in flight on {prefix} within {limit} cycles")
+
+
+async def frame_ends_within(dut, prefix, cycles):
+    for _ in range(cycles):
+        await FallingEdge(dut.clk)
+        if handshake(dut, prefix)[1]:
+            return True
+    return False
 
 
 @pyuvm.test()
@@ -164,17 +160,15 @@ class EnableMidFrameAllPortsTest(NdpTest):
     async def body(self):
         bench = self.bench
         dut = cocotb.top
-        watches = {name: StreamWatch(dut, name) for name in ("s_axis_rx", "m_axis_tx", "m_axis_alert")}
         connection = Connection("10.1.2.1", "10.1.2.2", 40002, 80)
         await self.send(connection.handshake())
         await self.drain()
 
         # egress: a long forwarded frame under backpressure, enable cleared then set inside it
         await self.send([(connection.data(0, bytes(3000)), 0), (connection.data(0, bytes(3000)), 0)])
-        await wait_inside(dut, watches["m_axis_tx"])
+        await wait_inside(dut, "m_axis_tx")
         await bench.enable(False)
-        await ClockCycles(dut.clk, 30)
-        if not watches["m_axis_tx"].inside:
+        if await frame_ends_within(dut, "m_axis_tx", 30):
             raise TestFailure("egress frame ended within 30 cycles; backpressure too light to test")
         await bench.enable(True)
         await self.drain()
@@ -182,24 +176,22 @@ class EnableMidFrameAllPortsTest(NdpTest):
         # alerts: one packet with several matches, enable cleared inside an alert
         bench.sink_backpressure(1.0, alert_fraction=0.1)
         await self.send([(connection.data(0, b"attack GET /ad foobaz"), 0), (connection.ack(1), 1)])
-        await wait_inside(dut, watches["m_axis_alert"])
+        await wait_inside(dut, "m_axis_alert")
         await bench.enable(False)
-        await self.drain()
-        if watches["m_axis_alert"].inside:
+        if not await frame_ends_within(dut, "m_axis_alert", 2000):
             raise TestFailure("alert stream stopped inside an alert while disabled")
+        await self.drain()
 
         # ingress: clear and set enable while a frame is half taken
         await bench.enable(True)
         bench.sink_backpressure(self.tx_ready)
         await self.send([(connection.data(0, bytes(4000)), 0)])
-        await wait_inside(dut, watches["s_axis_rx"])
+        await wait_inside(dut, "s_axis_rx")
         await bench.enable(False)
         await ClockCycles(dut.clk, 5)
         await bench.enable(True)
         await self.send([(connection.data(0, b"after the toggle"), 0)] + connection.close())
         await self.drain()
-        for name, watch in watches.items():
-            self.logger.info(f"{name}: {watch.beats} beats")
 
 
 # RESET WITH BURSTS OPEN
