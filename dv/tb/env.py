@@ -56,7 +56,10 @@ class FrameSequence(uvm_sequence):
 
     async def body(self):
         for entry in self.frames:
-            frame, port, mac_error, outcome = (tuple(entry) + (False, None))[:4]
+            entry = tuple(entry)
+            frame, port = entry[:2]
+            mac_error = entry[2] if len(entry) > 2 else False
+            outcome = entry[3] if len(entry) > 3 else None
             item = FrameItem(frame=frame, port=port, mac_error=mac_error, outcome=outcome)
             await self.start_item(item)
             await self.finish_item(item)
