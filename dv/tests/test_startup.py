@@ -221,7 +221,7 @@ class OpenBursts:
         return self.rx_inside and self.tx_inside and self.reads > 0 and self.write_beats > 0
 
 
-def crowded_flows(model, count, rng, sets=2):
+def crowded_flows(model, count, rng, sets=4):
     chosen, per_bucket, targets = [], {}, []
     server = frames.mapped_v4(0x0A03C801) << 16 | 80
     while len(chosen) < count:
@@ -258,7 +258,7 @@ class ResetOpenBurstsTest(NdpTest):
         bench.dram.backpressure(0.5)
         rng = random.Random(23)
 
-        # many flows on two cache sets, so misses and write-backs keep the DRAM port busy
+        # many flows on four cache sets, so misses and write-backs keep the DRAM port busy
         connections = crowded_flows(bench.model, 40, rng)
         traffic = []
         for connection in connections:
