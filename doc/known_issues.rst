@@ -49,6 +49,10 @@ Verification gaps
 * ``test_swap.SwapMidScanTest`` fails because the loader waits for every engine
   to go idle before it pauses them, so a packet in scan is not abandoned and
   ends with the old table (its alert carries the old generation).
+* ``test_startup.ResetOpenBurstsTest`` fails in the small build because
+  ``STATUS`` shows neither load busy nor image valid in the cycles between the
+  end of the pause and the end of the load, and the test's poll after the reset
+  lands there, so the load looks failed.
 * ``test_startup.LoadErrorResponseTest`` fails because an SLVERR on a
   transition row of the image does not set ``STATUS.load_error``. The same
   error on the header does.
