@@ -155,16 +155,19 @@ class RstHeadersTest(RstTest):
 
 def flows_in_one_set(model, count, rng):
     chosen, per_bucket, target = [], {}, None
+    server = frames.mapped_v4(0x0A630101) << 16 | 80
     while len(chosen) < count:
         number = rng.getrandbits(16)
-        connection = Connection(f"10.{40 + (number >> 8 & 0x3F)}.{number & 0xFF}.1", "10.99.1.1",
-                                rng.randrange(1024, 65535), 80, rng=rng)
-        bucket = model.bucket_of(frames.decode(connection.build(0, "S")).segment.key)
+        address = 0x0A000001 | (40 + (number >> 8 & 0x3F)) << 16 | (number & 0xFF) << 8
+        port = rng.randrange(1024, 65535)
+        low, high = sorted((frames.mapped_v4(address) << 16 | port, server))
+        bucket = model.bucket_of((low >> 16, high >> 16, low & 0xFFFF, high & 0xFFFF))
         if target is None:
             target = bucket % CACHE_SETS
         if bucket % CACHE_SETS == target and per_bucket.get(bucket, 0) < 3:
             per_bucket[bucket] = per_bucket.get(bucket, 0) + 1
-            chosen.append(connection)
+            dotted = ".".join(str(address >> shift & 0xFF) for shift in (24, 16, 8, 0))
+            chosen.append(Connection(dotted, "10.99.1.1", port, 80, rng=rng))
     return chosen
 
 
