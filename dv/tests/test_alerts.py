@@ -5,7 +5,7 @@ from cocotb.triggers import ClockCycles, RisingEdge
 from model import ndp
 from tb import regs
 from tb.dram import set_pauses
-from tb.env import NdpTest, TestFailure
+from tb.env import SMALL, NdpTest, TestFailure
 from tb.traffic import Connection
 
 BEATS = {(1, False): 3, (1, True): 4, (2, False): 1, (2, True): 1}
@@ -88,11 +88,11 @@ class RestartBeforeMatchTest(AlertTest):
 
 @pyuvm.test()
 class AlertOverflowTest(AlertTest):
-    """With the alert sink stopped, alerts past the FIFO are dropped and counted and every frame
-    still leaves; the kept alerts drain once the sink runs."""
+    """With the alert sink stopped, alerts past the FIFO are dropped and counted while frames at
+    line rate never stall ingress; the kept alerts drain once the sink runs."""
 
     tx_ready = 1.0
-    rx_valid = 1.0
+    rx_valid = (10e9 if SMALL else 50e9) / (512 * 400e6)     # the build's line rate
 
     async def body(self):
         bench = self.bench
@@ -127,6 +127,8 @@ class AlertOverflowTest(AlertTest):
         if self.env.scoreboard.pending:
             raise TestFailure("frames waited on the stopped alert sink")
         self.logger.info(f"ingress stall cycles with the alert sink stopped: {len(stalls)}")
+        if stalls:
+            raise TestFailure(f"ingress stalled {len(stalls)} cycles at line rate with the alert sink stopped")
 
         status = await bench.read(regs.INT_STATUS)
         if not status & regs.INT_ALERT_LOST:
