@@ -72,10 +72,10 @@ Top-level tests
        end: sequence, acknowledgment, flags, checksums, addresses, ports, tags
        and egress port against the model, counter 59
    * - ``test_rst.ResetAfterRetransAndRefillTest``
-     - the RST to the receiver after a verified retransmission keeps the end of
-       the last forwarded segment, and after an evict and refill the RST to the
-       sender takes the reverse end from the record's N rather than a lagging
-       ACK (P4, C2)
+     - the RST to the receiver after a verified retransmission and a segment
+       dropped by a rule carries the end of the last forwarded segment, and
+       after an evict and refill the RST to the sender takes the reverse end
+       from the record's N rather than a lagging ACK (P4, C2)
    * - ``test_flow.HandshakeAlertCloseTest``
      - handshake, data, a match alert, close
    * - ``test_flow.SignatureThreeSegmentsTest``

@@ -173,8 +173,8 @@ def flows_in_one_set(model, count, rng):
 
 @pyuvm.test()
 class ResetAfterRetransAndRefillTest(RstTest):
-    """The ends of the last forwarded segments survive a verified retransmission and an evict
-    and refill of the entry (review case P4)."""
+    """The ends of the last forwarded segments survive a verified retransmission, a segment
+    dropped by a rule, and an evict and refill of the entry (review case P4)."""
 
     bucket_log2 = 12
     resets_expected = 2
@@ -194,8 +194,13 @@ class ResetAfterRetransAndRefillTest(RstTest):
         kinds = [item.outcome.kind for item in self.env.scoreboard.outcomes[-1:]]
         if kinds != ["retrans"] or self.env.scoreboard.outcomes[-1].outcome.action != "forward":
             raise TestFailure("model does not verify the resent segment")
-        await self.send([(connection.data(0, b"KILL\x00"), 0)])
+        # a segment dropped by a rule moves N but not the end of the last forwarded segment
+        forwarded_end = connection.seq[0]
+        await self.send([(connection.data(0, b"evil42x"), 0), (connection.data(0, b"KILL\x00"), 0)])
         await self.drain()
+        request = self.env.scoreboard.outcomes[-1].outcome.rsts
+        if not request or request[0].seq != forwarded_end:
+            raise TestFailure("model does not stop the RST to the receiver at the last forwarded byte")
 
         # refill: the reverse end comes from the record's N, not from the lagging ACK
         rng = random.Random(11)
