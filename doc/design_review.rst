@@ -51,8 +51,9 @@ known issues, and the test is in the test plan.
        offending frame, behind every frame of the flow decided before it.
      - ``test_rst_basic.RstIpv4Test`` and ``RstIpv6VlanTest`` (both RSTs
        byte for byte, dissected by tshark, after data in both directions);
-       ``a_rst_once`` in the ndp_act checker; the planned ``test_rst``
-       tests (test plan) for the reverse direction with queued segments.
+       ``a_rst_once`` in the ndp_act checker;
+       ``test_rst.ResetRuleQueuedReverseTest`` (the reverse direction with
+       queued segments).
    * - R4
      - D1 late, D2 held, then an RST at the end of D2: the RST was judged
        before D2 re-entered and dropped as not exact.
@@ -84,9 +85,12 @@ known issues, and the test is in the test plan.
      - critical
      - ``rst_n`` is the ARESETn of every AXI interface; enable acts at frame
        boundaries.
-     - ``test_traffic.ResetMidTrafficTest``, ``test_startup.StartupTest``
+     - ``test_traffic.ResetMidTrafficTest``,
+       ``test_startup.ResetOpenBurstsTest`` (every port inside a burst at
+       reset), ``test_startup.StartupTest`` and ``test_regs.RegisterAccessTest``
        (access in the first cycle after reset),
-       ``test_startup.EnableMidFrameTest``.
+       ``test_startup.EnableMidFrameTest``,
+       ``test_startup.EnableMidFrameAllPortsTest``.
    * - L3
      - Records written before a table swap kept old-table states and were
        rescanned in the new table.
@@ -96,7 +100,7 @@ known issues, and the test is in the test plan.
        as a flagged restart.
      - ``test_retrans.ImageReloadRetransTest`` (records written before an
        image load rescan as a flagged restart with only the CRC compared);
-       the swap under traffic is not built yet.
+       ``test_swap.SwapMidScanTest`` (the same across a swap under traffic).
    * - L4
      - Four flows with held segments pinned a whole set, and the
        retransmissions that would fill their gaps queued behind MSHRs that
@@ -124,7 +128,8 @@ known issues, and the test is in the test plan.
      - critical
      - The loader stages 256 rows before pausing and has priority on the read
        address channel; misses continue behind it.
-     - Not built yet (swap under traffic).
+     - ``test_swap.SwapPauseCachedTest``, ``test_swap.SwapPauseRandomSynTest``
+       (pause measured against 4,300 cycles).
    * - B2
      - Tags, pins and cell counts took about eight accesses per minimum-size
        packet on single-port arrays.
@@ -144,7 +149,8 @@ known issues, and the test is in the test plan.
        drain.
      - major
      - Restart alerts are one beat.
-     - Alert format; swap test not built yet.
+     - Alert format; ``test_swap.SwapPauseCachedTest`` (restart alerts counted,
+       none lost, alert sink at full rate).
    * - B5
      - Least-queued binding overloaded one engine with three backlogged
        flows.
@@ -186,8 +192,8 @@ known issues, and the test is in the test plan.
      - major
      - The end of the last forwarded segment only moves forward and is
        loaded from the record's N at a fill.
-     - The planned ``test_rst`` tests (test plan): the RST after a
-       retransmission and after a refill.
+     - ``test_rst.ResetAfterRetransAndRefillTest`` (the RST after a
+       verified retransmission and after a refill).
 
 Review of the plan changes
 --------------------------
@@ -228,8 +234,8 @@ write-back race with two-beat bucket reads held.
        sequence or ACK.
      - ndp_act per-direction valid bit;
        ``test_rst_basic.RstPickupFallbackTest`` (no valid end, the RSTs
-       carry the segment's own numbers); the planned ``test_rst`` tests
-       (test plan).
+       carry the segment's own numbers);
+       ``test_rst.ResetAfterRetransAndRefillTest``.
    * - C3
      - The pin can be released before the two RSTs are built, and a refill
        in between would give them the new flow's values.
@@ -237,8 +243,8 @@ write-back race with two-beat bucket reads held.
      - The reset request copies the sequence values and the return port when
        the reset is decided.
      - The reset request in ndp_act holds both ends, the offending
-       sequence and ACK and the headers; the planned ``test_rst`` tests
-       (test plan).
+       sequence and ACK and the headers;
+       ``test_rst.ResetAfterRetransAndRefillTest``.
    * - C4
      - Held segments of a flow closed by an RST keep their pins until the
        hold timeout, so a reconnect on the same tuple is refused.
