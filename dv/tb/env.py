@@ -107,6 +107,9 @@ class EgressMonitor(uvm_component):
             tuser = frame.tuser[0] if isinstance(frame.tuser, list) else int(frame.tuser or 0)
             self.bench.last_activity = self.bench.cycle
             if self.bench.rsts.claims(bytes(frame.tdata), int(tdest), int(tuser), self.scoreboard):
+                # generated RSTs are checked by the RST checker; kept here for order and tshark
+                self.scoreboard.egress_frames.append((bytes(frame.tdata), int(tdest), int(tuser),
+                                                      self.bench.cycle))
                 continue
             self.ap.write((bytes(frame.tdata), int(tdest), int(tuser), self.bench.cycle))
 

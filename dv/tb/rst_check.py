@@ -2,7 +2,7 @@ import subprocess
 
 from model import frames, rst
 
-FIELDS = ["frame.len", "eth.type", "vlan.id", "vlan.etype", "ip.src", "ip.dst", "ipv6.src",
+FIELDS = ["frame.len", "eth.type", "vlan.id", "ieee8021ad.id", "vlan.etype", "ip.src", "ip.dst", "ipv6.src",
           "ipv6.dst", "ip.ttl", "ipv6.hlim", "ip.checksum.status", "tcp.srcport", "tcp.dstport",
           "tcp.seq_raw", "tcp.ack_raw", "tcp.flags", "tcp.len", "tcp.checksum.status"]
 ETH_MIN = 60
@@ -91,9 +91,13 @@ def compare(expected, frame, tdest, tuser, row):
     tags = rst.vlan_tags(frame)
     if tags != expected.tags:
         problems.append(f"VLAN tags {tags}, expected {expected.tags}")
+    # tshark names an 802.1ad service tag apart from an 802.1Q tag
     ids = [int(value) for value in row["vlan.id"].split(",") if value]
-    if ids != [tci & 0xFFF for _, tci in expected.tags]:
+    service_ids = [int(value) for value in row["ieee8021ad.id"].split(",") if value]
+    if ids != [tci & 0xFFF for tpid, tci in expected.tags if tpid == 0x8100]:
         problems.append(f"tshark VLAN ids {ids}")
+    if service_ids != [tci & 0xFFF for tpid, tci in expected.tags if tpid == 0x88A8]:
+        problems.append(f"tshark 802.1ad ids {service_ids}")
 
     # addresses and ports
     if expected.is_v6:

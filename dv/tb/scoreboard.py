@@ -76,8 +76,6 @@ class Scoreboard(uvm_component):
         self.latencies = []
         self.alerts_seen = 0
         self.observed_alerts = []
-        self.rsts_owed = 0                         # two per reset verdict the model predicts
-        self.rst_frames = []                       # (bytes, tdest, tuser, cycle)
 
     def error(self, text):
         self.logger.error(text)
@@ -91,8 +89,6 @@ class Scoreboard(uvm_component):
             self.pending[item.frame].append(item)
             if outcome.action == "forward" and outcome.tracked:
                 self.order[outcome.direction].append(item.frame)
-        if getattr(outcome, "reset", False):
-            self.rsts_owed += 2
         for alert in outcome.alerts:
             bucket = self.optional_alerts if alert.optional else self.expected_alerts
             bucket[alert_key(alert)] += 1
@@ -101,11 +97,6 @@ class Scoreboard(uvm_component):
         frame, tdest, tuser, cycle = observed
         self.egress_frames.append(observed)
         queue = self.pending.get(frame)
-        if not queue and tdest == 0 and self.rsts_owed and self.generated_rst(frame):
-            # the RST's bytes are checked by the RST tests; here only their number
-            self.rsts_owed -= 1
-            self.rst_frames.append(observed)
-            return
         if not queue:
             self.error(f"unexpected egress frame tdest {tdest} tuser {tuser:#x} ({len(frame)} bytes)")
             return
@@ -132,12 +123,6 @@ class Scoreboard(uvm_component):
         if item.sent_cycle is not None:
             self.latencies.append((item, cycle - item.sent_cycle))
 
-    @staticmethod
-    def generated_rst(frame):
-        segment = frames.decode(frame).segment
-        return (segment is not None and segment.flags == frames.TCP_RST | frames.TCP_ACK
-                and segment.pay_len == 0)
-
     def alert(self, data):
         self.alerts_seen += 1
         alert = decode_alert(data)
@@ -153,8 +138,7 @@ class Scoreboard(uvm_component):
 
     # checks once traffic has drained
     def outstanding(self):
-        return (sum(len(queue) for queue in self.pending.values()) + sum(self.expected_alerts.values())
-                + self.rsts_owed)
+        return sum(len(queue) for queue in self.pending.values()) + sum(self.expected_alerts.values())
 
     def pending_bytes(self):
         return sum(len(item.frame) for queue in self.pending.values() for item in queue)
@@ -164,8 +148,6 @@ class Scoreboard(uvm_component):
             for item in queue:
                 self.error(f"frame {item.index} never left (expected {item.outcome.action} "
                            f"{frames.REASON_NAMES[item.outcome.reason]})")
-        if self.rsts_owed:
-            self.error(f"{self.rsts_owed} RSTs of reset verdicts never left")
 
         # alerts dropped for lack of room are counted by the block, not predicted
         missing = sum(self.expected_alerts.values())
