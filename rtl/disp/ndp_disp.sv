@@ -3,16 +3,16 @@ module ndp_disp
   import ndp_pkg::*;
   import ndp_disp_pkg::*;
 (
-    input logic           clk,
-    input logic           rst_n,
-    input cfg_t           cfg,
-          ndp_hs_if.dst   job,
-          ndp_ptab_if.src ptab,
-          ndp_sctx_if.src sctx,
-          ndp_eng_if.disp eng,
-          ndp_hs_if.src   reentry,
-          ndp_hs_if.src   disp_cmd,
-    output logic          held_evt
+    input  logic           clk,
+    input  logic           rst_n,
+    input  cfg_t           cfg,
+           ndp_hs_if.dst   job,
+           ndp_ptab_if.src ptab,
+           ndp_sctx_if.src sctx,
+           ndp_eng_if.disp eng,
+           ndp_hs_if.src   reentry,
+           ndp_hs_if.src   disp_cmd,
+    output logic           held_evt
 );
 
   localparam int WR_FIFO_DEPTH = 8;
@@ -27,69 +27,119 @@ module ndp_disp
   assign unused_cfg = cfg;
 
   // SLOT SIGNALS
-  logic    [ENGINES-1:0]             slot_idle;
-  logic    [ENGINES-1:0]             slot_start;
-  logic    [ENGINES-1:0][ DIR_W-1:0] slot_dir;
-  logic    [ENGINES-1:0]             slot_q_valid;
-  qreq_t   [ENGINES-1:0]             slot_q_req;
-  logic    [ENGINES-1:0]             slot_q_grant;
-  logic    [ENGINES-1:0]             slot_q_rsp;
-  logic    [ENGINES-1:0]             slot_rd_valid;
-  logic    [ENGINES-1:0][CELL_W-1:0] slot_rd_handle;
-  logic    [ENGINES-1:0]             slot_rd_grant;
-  logic    [ENGINES-1:0]             slot_rd_rsp;
-  logic    [ENGINES-1:0]             slot_ld_valid;
-  logic    [ENGINES-1:0]             slot_ld_grant;
-  logic    [ENGINES-1:0]             slot_ld_rsp;
-  logic    [ENGINES-1:0]             slot_st_valid;
-  logic    [ENGINES-1:0]             slot_st_grant;
-  logic    [ENGINES-1:0]             slot_st_done;
+  logic    [ ENGINES-1:0]             slot_idle;
+  logic    [ ENGINES-1:0]             slot_start;
+  logic    [ ENGINES-1:0][ DIR_W-1:0] slot_dir;
+  logic    [ ENGINES-1:0]             slot_q_valid;
+  qreq_t   [ ENGINES-1:0]             slot_q_req;
+  logic    [ ENGINES-1:0]             slot_q_grant;
+  logic    [ ENGINES-1:0]             slot_q_rsp;
+  logic    [ ENGINES-1:0]             slot_rd_valid;
+  logic    [ ENGINES-1:0][CELL_W-1:0] slot_rd_handle;
+  logic    [ ENGINES-1:0]             slot_rd_grant;
+  logic    [ ENGINES-1:0]             slot_rd_rsp;
+  logic    [ ENGINES-1:0]             slot_ld_valid;
+  logic    [ ENGINES-1:0]             slot_ld_grant;
+  logic    [ ENGINES-1:0]             slot_ld_rsp;
+  logic    [ ENGINES-1:0]             slot_st_valid;
+  logic    [ ENGINES-1:0]             slot_st_grant;
+  logic    [ ENGINES-1:0]             slot_st_done;
 
   // QUEUE STATE
-  logic                              init_done;
-  logic                              q_valid;
-  qreq_t                             q_req;
-  logic                              q_rsp_valid;
-  logic    [ SLOT_W-1:0]             q_rsp_slot;
-  logic    [COUNT_W-1:0]             q_rsp_count;
-  logic    [ CELL_W-1:0]             q_rsp_head;
-  logic                              ready_push;
-  logic    [  DIR_W-1:0]             ready_dir;
-  logic                              enq_push;
-  enq_wr_t                           enq_wr;
+  logic                               init_done;
+  logic                               q_valid;
+  qreq_t                              q_req;
+  logic                               q_rsp_valid;
+  logic    [  SLOT_W-1:0]             q_rsp_slot;
+  logic    [ COUNT_W-1:0]             q_rsp_count;
+  logic    [  CELL_W-1:0]             q_rsp_head;
+  logic                               ready_push;
+  logic    [   DIR_W-1:0]             ready_dir;
+  logic                               enq_push;
+  enq_wr_t                            enq_wr;
+  logic                               wait_push;
+  logic    [PSEUDO_W-1:0]             wait_pseudo;
+  wait_t                              wait_entry;
 
   ndp_disp_queue u_queue (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .init_done (init_done),
-      .req_valid (q_valid),
-      .req       (q_req),
-      .req_job   (job.data),
-      .rsp_valid (q_rsp_valid),
-      .rsp_slot  (q_rsp_slot),
-      .rsp_count (q_rsp_count),
-      .rsp_head  (q_rsp_head),
-      .ready_push(ready_push),
-      .ready_dir (ready_dir),
-      .enq_push  (enq_push),
-      .enq_wr    (enq_wr)
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .init_done  (init_done),
+      .req_valid  (q_valid),
+      .req        (q_req),
+      .req_job    (job.data),
+      .rsp_valid  (q_rsp_valid),
+      .rsp_slot   (q_rsp_slot),
+      .rsp_count  (q_rsp_count),
+      .rsp_head   (q_rsp_head),
+      .ready_push (ready_push),
+      .ready_dir  (ready_dir),
+      .enq_push   (enq_push),
+      .enq_wr     (enq_wr),
+      .wait_push  (wait_push),
+      .wait_pseudo(wait_pseudo),
+      .wait_entry (wait_entry)
+  );
+
+  // ORDER BEHIND UNTRACKED JOBS
+  // A tracked job is ticketed against its bucket's pseudo-direction, so
+  // a flow that has just left fail-open cannot overtake its own untracked
+  // packets.
+  logic [PSEUDO_W-1:0] job_bucket;
+  logic                order_gate;
+  logic [TICKET_W-1:0] order_ticket;
+  logic                order_room;
+  logic                wake_valid;
+  logic [   DIR_W-1:0] wake_dir;
+  logic                wake_grant;
+
+  always_comb begin
+    job_bucket = flow_pseudo(job.data.flow_id);
+    if (job.data.pseudo) begin
+      job_bucket = job.data.entry[PSEUDO_W-1:0];
+    end
+  end
+
+  ndp_disp_order u_order (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .op_valid     (q_valid && init_done),
+      .op           (q_req.op),
+      .op_dir       (q_req.dir_index),
+      .arrive_pseudo(job_bucket),
+      .arrive_gate  (order_gate),
+      .arrive_ticket(order_ticket),
+      .room         (order_room),
+      .wait_push    (wait_push),
+      .wait_pseudo  (wait_pseudo),
+      .wait_entry   (wait_entry),
+      .wake_valid   (wake_valid),
+      .wake_dir     (wake_dir),
+      .wake_grant   (wake_grant)
   );
 
   // QUEUE OPERATION ARBITER
-  // Enqueues and slot operations take turns when both wait, so enqueues keep
-  // at least half of the queue pipeline however many slots are busy.
+  // Enqueues and the other operations take turns when both wait, so enqueues
+  // keep at least half of the queue pipeline however many slots are busy.
+  // Wakes go ahead of slot operations; there is at most one per waiting
+  // direction.
   logic [WR_FIFO_CNT_W-1:0] wr_count;
   logic                     enq_room;
   logic                     enq_request;
   logic                     enq_turn;
   logic                     enq_grant;
+  logic                     wake_request;
+  logic                     other_request;
   logic [      ENGINES-1:0] slot_request;
   logic [      ENGINES-1:0] slot_pick;
 
-  assign enq_room     = (wr_count <= WR_FIFO_CNT_W'(WR_FIFO_LIMIT));
-  assign enq_request  = init_done && job.valid && enq_room;
-  assign slot_request = init_done ? slot_q_valid : '0;
-  assign enq_grant    = enq_request && (enq_turn || !(|slot_request));
+  assign enq_room      = (wr_count <= WR_FIFO_CNT_W'(WR_FIFO_LIMIT)) && order_room;
+  assign enq_request   = init_done && job.valid && enq_room;
+  assign wake_request  = init_done && wake_valid;
+  assign slot_request  = init_done ? slot_q_valid : '0;
+  assign other_request = wake_request || (|slot_request);
+  assign enq_grant     = enq_request && (enq_turn || !other_request);
+  assign wake_grant    = wake_request && !enq_grant;
 
   ndp_rr_arb #(
       .N(ENGINES)
@@ -97,20 +147,20 @@ module ndp_disp
       .clk    (clk),
       .rst_n  (rst_n),
       .req    (slot_request),
-      .advance(!enq_grant),
+      .advance(!enq_grant && !wake_request),
       .grant  (slot_pick)
   );
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       enq_turn <= 1'b0;
-    end else if (enq_request && (|slot_request)) begin
+    end else if (enq_request && other_request) begin
       enq_turn <= !enq_grant;
     end
   end
 
-  assign q_valid      = enq_grant || (|slot_request);
-  assign slot_q_grant = enq_grant ? '0 : slot_pick;
+  assign q_valid      = enq_grant || other_request;
+  assign slot_q_grant = (enq_grant || wake_request) ? '0 : slot_pick;
   assign job.ready    = enq_grant;
 
   always_comb begin
@@ -119,6 +169,12 @@ module ndp_disp
       q_req.op        = QOP_ENQ;
       q_req.dir_index = job_dir_index(job.data.pseudo, job.data.entry, job.data.dir);
       q_req.handle    = job.data.handle;
+      q_req.gate      = !job.data.pseudo && order_gate;
+      q_req.pseudo    = job_bucket;
+      q_req.ticket    = order_ticket;
+    end else if (wake_grant) begin
+      q_req.op        = QOP_WAKE;
+      q_req.dir_index = wake_dir;
     end
     for (int e = 0; e < ENGINES; e++) begin
       if (slot_q_grant[e]) begin
@@ -217,100 +273,47 @@ module ndp_disp
   // PACKET TABLE READS
   // A read leaves only when no table write is waiting, so it sees every job
   // and link written by the enqueues ahead of its dequeue.
-  logic                           rd_valid_q;
-  logic [             CELL_W-1:0] rd_handle_q;
-  logic [             SLOT_W-1:0] rd_slot_q;
-  logic                           rd_load;
-  logic [            ENGINES-1:0] rd_pick;
-  logic [             SLOT_W-1:0] rd_pick_slot;
-  logic                           rd_tag_ready;
-  logic [             SLOT_W-1:0] rd_tag;
+  logic              writes_idle;
+  logic [CELL_W-1:0] rd_handle_q;
   /* verilator lint_off UNUSEDSIGNAL */
-  logic                           rd_tag_valid;  // set at every response, checked
-  logic [$clog2(TAG_DEPTH+1)-1:0] rd_tag_count;
+  logic [SLOT_W-1:0] rd_slot_q;
+  logic              rd_tag_valid;  // set at every response, checked
   /* verilator lint_on UNUSEDSIGNAL */
-  logic                           writes_idle;
 
   assign writes_idle = (wr_count == '0) && !enq_push;
-  assign rd_load     = (!rd_valid_q || ptab.rd_ready) && writes_idle && rd_tag_ready &&
-                       (|slot_rd_valid);
 
-  ndp_rr_arb #(
-      .N(ENGINES)
-  ) u_rd_arb (
-      .clk    (clk),
-      .rst_n  (rst_n),
-      .req    (slot_rd_valid),
-      .advance(rd_load),
-      .grant  (rd_pick)
-  );
-
-  always_comb begin
-    rd_pick_slot = '0;
-    for (int e = 0; e < ENGINES; e++) begin
-      if (rd_pick[e]) begin
-        rd_pick_slot = SLOT_W'(e);
-      end
-    end
-  end
-
-  assign slot_rd_grant = rd_load ? rd_pick : '0;
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      rd_valid_q <= 1'b0;
-    end else if (rd_load) begin
-      rd_valid_q <= 1'b1;
-    end else if (ptab.rd_ready) begin
-      rd_valid_q <= 1'b0;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (rd_load) begin
-      rd_handle_q <= slot_rd_handle[rd_pick_slot];
-      rd_slot_q   <= rd_pick_slot;
-    end
-  end
-
-  assign ptab.rd_valid  = rd_valid_q;
-  assign ptab.rd_handle = rd_handle_q;
-
-  ndp_fifo #(
-      .WIDTH(SLOT_W),
-      .DEPTH(TAG_DEPTH)
-  ) u_rd_tags (
+  ndp_disp_pick #(
+      .N     (ENGINES),
+      .SLOT_W(SLOT_W),
+      .WIDTH (CELL_W),
+      .TAGS  (TAG_DEPTH)
+  ) u_rd_pick (
       .clk      (clk),
       .rst_n    (rst_n),
-      .in_valid (rd_valid_q && ptab.rd_ready),
-      .in_ready (rd_tag_ready),
-      .in_data  (rd_slot_q),
-      .out_valid(rd_tag_valid),
-      .out_ready(ptab.rsp_valid),
-      .out_data (rd_tag),
-      .count    (rd_tag_count)
+      .req      (slot_rd_valid),
+      .req_data (slot_rd_handle),
+      .space    (writes_idle),
+      .out_ready(ptab.rd_ready),
+      .grant    (slot_rd_grant),
+      .out_valid(ptab.rd_valid),
+      .out_data (rd_handle_q),
+      .out_slot (rd_slot_q),
+      .rsp_valid(ptab.rsp_valid),
+      .done     (slot_rd_rsp),
+      .tag_valid(rd_tag_valid)
   );
 
-  always_comb begin
-    slot_rd_rsp = '0;
-    slot_rd_rsp[rd_tag] = ptab.rsp_valid;
-  end
+  assign ptab.rd_handle = rd_handle_q;
 
   // SCAN PART LOADS
-  logic                                      ld_valid_q;
-  logic [            ENTRY_W-1:0]            ld_entry_q;
-  logic                                      ld_dir_q;
-  logic [             SLOT_W-1:0]            ld_slot_q;
-  logic [              ENTRY_W:0]            ld_req_dir;
-  logic [            ENGINES-1:0][ENTRY_W:0] ld_req;
-  logic                                      ld_tag_ready;
-  logic [             SLOT_W-1:0]            ld_tag;
+  // Pseudo-directions never load or store, so their flag is not carried.
+  logic [  ENTRY_W:0]            ld_req_dir;
+  logic [ENGINES-1:0][ENTRY_W:0] ld_req;
   /* verilator lint_off UNUSEDSIGNAL */
-  logic                                      ld_tag_valid;  // set at every response, checked
-  logic [$clog2(TAG_DEPTH+1)-1:0]            ld_tag_count;
+  logic [ SLOT_W-1:0]            ld_slot_q;
+  logic                          ld_tag_valid;  // set at every response, checked
   /* verilator lint_on UNUSEDSIGNAL */
 
-  // Pseudo-directions never load or store, so their flag is not carried.
   always_comb begin
     for (int e = 0; e < ENGINES; e++) begin
       ld_req[e] = slot_dir[e][ENTRY_W:0];
@@ -320,58 +323,37 @@ module ndp_disp
   ndp_disp_pick #(
       .N     (ENGINES),
       .SLOT_W(SLOT_W),
-      .WIDTH (ENTRY_W + 1)
+      .WIDTH (ENTRY_W + 1),
+      .TAGS  (TAG_DEPTH)
   ) u_ld_pick (
       .clk      (clk),
       .rst_n    (rst_n),
       .req      (slot_ld_valid),
       .req_data (ld_req),
-      .space    (ld_tag_ready),
+      .space    (1'b1),
       .out_ready(sctx.ld_ready),
       .grant    (slot_ld_grant),
-      .out_valid(ld_valid_q),
+      .out_valid(sctx.ld_valid),
       .out_data (ld_req_dir),
-      .out_slot (ld_slot_q)
+      .out_slot (ld_slot_q),
+      .rsp_valid(sctx.ld_rsp_valid),
+      .done     (slot_ld_rsp),
+      .tag_valid(ld_tag_valid)
   );
 
-  assign ld_entry_q = ld_req_dir[ENTRY_W:1];
-  assign ld_dir_q = ld_req_dir[0];
-
-  assign sctx.ld_valid = ld_valid_q;
-  assign sctx.ld_entry = ld_entry_q;
-  assign sctx.ld_dir = ld_dir_q;
-
-  ndp_fifo #(
-      .WIDTH(SLOT_W),
-      .DEPTH(TAG_DEPTH)
-  ) u_ld_tags (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .in_valid (ld_valid_q && sctx.ld_ready),
-      .in_ready (ld_tag_ready),
-      .in_data  (ld_slot_q),
-      .out_valid(ld_tag_valid),
-      .out_ready(sctx.ld_rsp_valid),
-      .out_data (ld_tag),
-      .count    (ld_tag_count)
-  );
-
-  always_comb begin
-    slot_ld_rsp = '0;
-    slot_ld_rsp[ld_tag] = sctx.ld_rsp_valid;
-  end
+  assign sctx.ld_entry = ld_req_dir[ENTRY_W:1];
+  assign sctx.ld_dir   = ld_req_dir[0];
 
   // SCAN PART STORES
-  logic                    st_valid_q;
-  logic      [ENTRY_W-1:0] st_entry_q;
-  logic                    st_dir_q;
-  scan_dir_t               st_data_q;
-  logic      [ SLOT_W-1:0] st_slot_q;
   localparam int ST_REQ_W = ENTRY_W + 1 + $bits(scan_dir_t);
 
   logic [ ENGINES-1:0][ST_REQ_W-1:0] st_req;
   logic [ST_REQ_W-1:0]               st_req_q;
   logic [   ENTRY_W:0]               st_req_dir;
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [  SLOT_W-1:0]               st_slot_q;
+  logic                              st_tag_valid;  // stores take no response
+  /* verilator lint_on UNUSEDSIGNAL */
 
   always_comb begin
     for (int e = 0; e < ENGINES; e++) begin
@@ -391,24 +373,17 @@ module ndp_disp
       .space    (1'b1),
       .out_ready(sctx.st_ready),
       .grant    (slot_st_grant),
-      .out_valid(st_valid_q),
+      .out_valid(sctx.st_valid),
       .out_data (st_req_q),
-      .out_slot (st_slot_q)
+      .out_slot (st_slot_q),
+      .rsp_valid(1'b0),
+      .done     (slot_st_done),
+      .tag_valid(st_tag_valid)
   );
 
-  assign {st_req_dir, st_data_q} = st_req_q;
-  assign st_entry_q = st_req_dir[ENTRY_W:1];
-  assign st_dir_q = st_req_dir[0];
-
-  assign sctx.st_valid = st_valid_q;
-  assign sctx.st_entry = st_entry_q;
-  assign sctx.st_dir = st_dir_q;
-  assign sctx.st_data = st_data_q;
-
-  always_comb begin
-    slot_st_done = '0;
-    slot_st_done[st_slot_q] = st_valid_q && sctx.st_ready;
-  end
+  assign {st_req_dir, sctx.st_data} = st_req_q;
+  assign sctx.st_entry = st_req_dir[ENTRY_W:1];
+  assign sctx.st_dir = st_req_dir[0];
 
   // SLOTS
   for (genvar e = 0; e < ENGINES; e++) begin : g_slot

@@ -1,8 +1,11 @@
 // Round-robin pick of one slot's request into a registered request stage.
-module ndp_disp_pick #(
+module ndp_disp_pick
+  import ndp_pkg::*;
+#(
     parameter int N      = 4,
     parameter int SLOT_W = 2,
-    parameter int WIDTH  = 8
+    parameter int WIDTH  = 8,
+    parameter int TAGS   = 0   // responses in flight; none: done at the handshake
 ) (
     input  logic                         clk,
     input  logic                         rst_n,
@@ -13,14 +16,20 @@ module ndp_disp_pick #(
     output logic [     N-1:0]            grant,      // one-hot, in the cycle a request is taken
     output logic                         out_valid,
     output logic [ WIDTH-1:0]            out_data,
-    output logic [SLOT_W-1:0]            out_slot
+    output logic [SLOT_W-1:0]            out_slot,
+    input  logic                         rsp_valid,  // with TAGS, in request order
+    output logic [     N-1:0]            done,       // one-hot, response or handshake of a request
+    output logic                         tag_valid   // a response is owed
 );
 
   logic              load;
+  logic              tag_ready;
   logic [     N-1:0] pick;
   logic [SLOT_W-1:0] pick_slot;
+  logic [SLOT_W-1:0] done_slot;
+  logic              done_valid;
 
-  assign load = (!out_valid || out_ready) && space && (|req);
+  assign load = (!out_valid || out_ready) && space && tag_ready && (|req);
 
   ndp_rr_arb #(
       .N(N)
@@ -32,17 +41,8 @@ module ndp_disp_pick #(
       .grant  (pick)
   );
 
-  // GRANT INDEX
-  always_comb begin
-    pick_slot = '0;
-    for (int e = 0; e < N; e++) begin
-      if (pick[e]) begin
-        pick_slot = SLOT_W'(e);
-      end
-    end
-  end
-
-  assign grant = load ? pick : '0;
+  assign pick_slot = SLOT_W'(onehot_index(64'(pick)));
+  assign grant     = load ? pick : '0;
 
   // REQUEST STAGE
   always_ff @(posedge clk) begin
@@ -60,6 +60,45 @@ module ndp_disp_pick #(
       out_data <= req_data[pick_slot];
       out_slot <= pick_slot;
     end
+  end
+
+  // RESPONSE TAGS
+  if (TAGS > 0) begin : g_tags
+    /* verilator lint_off UNUSEDSIGNAL */
+    logic [$clog2(TAGS+1)-1:0] tag_count;
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    ndp_fifo #(
+        .WIDTH(SLOT_W),
+        .DEPTH(TAGS)
+    ) u_tags (
+        .clk      (clk),
+        .rst_n    (rst_n),
+        .in_valid (out_valid && out_ready),
+        .in_ready (tag_ready),
+        .in_data  (out_slot),
+        .out_valid(tag_valid),
+        .out_ready(rsp_valid),
+        .out_data (done_slot),
+        .count    (tag_count)
+    );
+
+    assign done_valid = rsp_valid;
+  end else begin : g_no_tags
+    /* verilator lint_off UNUSEDSIGNAL */
+    logic unused_rsp;
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    assign unused_rsp = rsp_valid;
+    assign tag_ready  = 1'b1;
+    assign tag_valid  = 1'b0;
+    assign done_slot  = out_slot;
+    assign done_valid = out_valid && out_ready;
+  end
+
+  always_comb begin
+    done            = '0;
+    done[done_slot] = done_valid;
   end
 
 endmodule

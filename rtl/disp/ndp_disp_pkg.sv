@@ -13,6 +13,12 @@ package ndp_disp_pkg;
   localparam int SLOT_W = (ENGINES > 1) ? $clog2(ENGINES) : 1;
   localparam int BYTES_W = 17;  // quantum plus one frame
 
+  // UNTRACKED ORDER
+  // Untracked jobs not yet decided each hold a cell, so two bits over the
+  // cell count keep ticket distances unambiguous.
+  localparam int TICKET_W = CELL_W + 2;
+  localparam int WAIT_DEPTH = 16;  // waiting directions per pseudo-direction
+
   // QUEUE STATE WORDS
   // Count and flags of eight directions share a word, so the reset sweep
   // takes DIRS / 8 cycles.
@@ -24,26 +30,37 @@ package ndp_disp_pkg;
   typedef struct packed {
     logic               queued;      // in the ready FIFO
     logic               in_service;  // held by an engine
+    logic               waiting;     // behind untracked jobs, in a wait FIFO
     logic [COUNT_W-1:0] count;
   } lane_t;
 
   localparam int LANE_BITS = $bits(lane_t);
 
   // QUEUE OPERATIONS
-  typedef enum logic [1:0] {
-    QOP_ENQ  = 2'd0,  // append a job
-    QOP_DEQ  = 2'd1,  // take the head for an engine
-    QOP_HEAD = 2'd2,  // set the head after a period cut by the quantum
-    QOP_REL  = 2'd3   // engine gave the direction back
+  typedef enum logic [2:0] {
+    QOP_ENQ  = 3'd0,  // append a job
+    QOP_DEQ  = 3'd1,  // take the head for an engine
+    QOP_HEAD = 3'd2,  // set the head after a period cut by the quantum
+    QOP_REL  = 3'd3,  // engine gave the direction back
+    QOP_WAKE = 3'd4   // untracked jobs ahead of a waiting direction decided
   } qop_e;
 
   typedef struct packed {
-    qop_e              op;
-    logic [DIR_W-1:0]  dir_index;
-    logic [CELL_W-1:0] handle;
-    logic              first;      // first DEQ of a service period
-    logic [SLOT_W-1:0] slot;
+    qop_e                op;
+    logic [DIR_W-1:0]    dir_index;
+    logic [CELL_W-1:0]   handle;
+    logic                first;      // first DEQ of a service period
+    logic [SLOT_W-1:0]   slot;
+    logic                gate;       // ENQ: untracked jobs undecided on its pseudo-direction
+    logic [PSEUDO_W-1:0] pseudo;     // ENQ: pseudo-direction of the bucket
+    logic [TICKET_W-1:0] ticket;     // ENQ: untracked jobs queued there so far
   } qreq_t;
+
+  // DIRECTION WAITING ON ITS PSEUDO-DIRECTION
+  typedef struct packed {
+    logic [ENTRY_W:0]    dir_index;  // tracked directions only
+    logic [TICKET_W-1:0] ticket;
+  } wait_t;
 
   // PACKET TABLE WRITES OF ONE ENQUEUE
   typedef struct packed {
@@ -59,6 +76,14 @@ package ndp_disp_pkg;
     end
     return {1'b0, entry, dir};
   endfunction
+
+  // Untracked packets take the bucket's low bits (flow id bits above the way),
+  // so a tracked job finds its bucket's pseudo-direction the same way.
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic logic [PSEUDO_W-1:0] flow_pseudo(input logic [FLOW_ID_W-1:0] flow_id);
+    return flow_id[$clog2(WAYS)+:PSEUDO_W];
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
 
   function automatic logic is_pseudo(input logic [DIR_W-1:0] dir_index);
     return dir_index >= DIR_W'(TRACKED_DIRS);

@@ -24,7 +24,12 @@ module ndp_disp_queue
 
     // PACKET TABLE WRITES
     output logic    enq_push,
-    output enq_wr_t enq_wr
+    output enq_wr_t enq_wr,
+
+    // DIRECTION TO WAIT ON ITS PSEUDO-DIRECTION
+    output logic                 wait_push,
+    output logic  [PSEUDO_W-1:0] wait_pseudo,
+    output wait_t                wait_entry
 );
 
   // RESET SWEEP
@@ -52,9 +57,18 @@ module ndp_disp_queue
   assign p0_word  = req.dir_index[DIR_W-1:LANE_W];
 
   // P1 REGISTER
-  logic  p1_valid;
-  qreq_t p1_req;
-  job_t  p1_job;
+  // The forwarding compares against the two operations ahead are made here,
+  // a cycle early, to keep them out of the read-modify-write loop.
+  logic              p1_valid;
+  qreq_t             p1_req;
+  job_t              p1_job;
+  logic              p1_fwd2_word;
+  logic              p1_fwd3_word;
+  logic              p1_fwd2_dir;
+  logic              p1_fwd3_dir;
+  logic  [LANES-1:0] p1_lane_hot;
+  logic              p2_valid;
+  logic  [DIR_W-1:0] p2_dir;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -66,27 +80,31 @@ module ndp_disp_queue
 
   always_ff @(posedge clk) begin
     if (p0_valid) begin
-      p1_req <= req;
-      p1_job <= req_job;
+      p1_req       <= req;
+      p1_job       <= req_job;
+      p1_fwd2_word <= p1_valid && (p1_req.dir_index[DIR_W-1:LANE_W] == p0_word);
+      p1_fwd3_word <= p2_valid && (p2_dir[DIR_W-1:LANE_W] == p0_word);
+      p1_fwd2_dir  <= p1_valid && (p1_req.dir_index == req.dir_index);
+      p1_fwd3_dir  <= p2_valid && (p2_dir == req.dir_index);
+      p1_lane_hot  <= LANES'(1) << req.dir_index[LANE_W-1:0];
     end
   end
 
   // ARRAYS
-  logic                                  word_we;
-  logic [WORD_ADDR_W-1:0]                word_waddr;
-  logic [      LANES-1:0][LANE_BITS-1:0] word_wdata;
-  logic [      LANES-1:0][LANE_BITS-1:0] word_rdata;
-  logic [     CELL_W-1:0]                head_rdata;
-  logic [     CELL_W-1:0]                tail_rdata;
+  logic                                   word_we;
+  logic  [WORD_ADDR_W-1:0]                word_waddr;
+  logic  [      LANES-1:0][LANE_BITS-1:0] word_wdata;
+  logic  [      LANES-1:0][LANE_BITS-1:0] word_rdata;
+  logic  [     CELL_W-1:0]                head_rdata;
+  logic  [     CELL_W-1:0]                tail_rdata;
 
-  logic                                  p2_valid;
-  logic [      DIR_W-1:0]                p2_dir;
-  logic [     SLOT_W-1:0]                p2_slot;
-  logic [      LANES-1:0][LANE_BITS-1:0] p2_word;
-  logic                                  p2_head_we;
-  logic [     CELL_W-1:0]                p2_head;
-  logic                                  p2_tail_we;
-  logic [     CELL_W-1:0]                p2_tail;
+  logic  [     SLOT_W-1:0]                p2_slot;
+  logic  [      LANES-1:0][LANE_BITS-1:0] p2_word;
+  lane_t                                  p2_lane;
+  logic                                   p2_head_we;
+  logic  [     CELL_W-1:0]                p2_head;
+  logic                                   p2_tail_we;
+  logic  [     CELL_W-1:0]                p2_tail;
 
   assign word_we    = !init_done || p2_valid;
   assign word_waddr = init_done ? p2_dir[DIR_W-1:LANE_W] : init_addr;
@@ -133,61 +151,59 @@ module ndp_disp_queue
 
   // P1 BYPASS
   // A read misses the writes of the two operations ahead of it, so their
-  // results are taken from the P2 and P3 registers instead.
-  logic                             p3_valid;
-  logic [ DIR_W-1:0]                p3_dir;
-  logic [ LANES-1:0][LANE_BITS-1:0] p3_word;
-  logic                             p3_head_we;
-  logic [CELL_W-1:0]                p3_head;
-  logic                             p3_tail_we;
-  logic [CELL_W-1:0]                p3_tail;
+  // results are taken from the P2 and P3 registers instead. The lane of the
+  // same direction comes from its own register, which keeps the lane select
+  // out of the loop through P2.
+  logic  [ LANES-1:0][LANE_BITS-1:0] p3_word;
+  lane_t                             p3_lane;
+  logic                              p3_head_we;
+  logic  [CELL_W-1:0]                p3_head;
+  logic                              p3_tail_we;
+  logic  [CELL_W-1:0]                p3_tail;
 
-  logic [ LANES-1:0][LANE_BITS-1:0] cur_word;
-  logic [CELL_W-1:0]                cur_head;
-  logic [CELL_W-1:0]                cur_tail;
-  logic                             p2_same_word;
-  logic                             p3_same_word;
-  logic                             p2_same_dir;
-  logic                             p3_same_dir;
-
-  assign p2_same_word = p2_valid && (p2_dir[DIR_W-1:LANE_W] == p1_req.dir_index[DIR_W-1:LANE_W]);
-  assign p3_same_word = p3_valid && (p3_dir[DIR_W-1:LANE_W] == p1_req.dir_index[DIR_W-1:LANE_W]);
-  assign p2_same_dir  = p2_valid && (p2_dir == p1_req.dir_index);
-  assign p3_same_dir  = p3_valid && (p3_dir == p1_req.dir_index);
+  logic  [ LANES-1:0][LANE_BITS-1:0] cur_word;
+  logic  [CELL_W-1:0]                cur_head;
+  logic  [CELL_W-1:0]                cur_tail;
+  lane_t                             lane;
 
   always_comb begin
     cur_word = word_rdata;
-    if (p2_same_word) begin
+    if (p1_fwd2_word) begin
       cur_word = p2_word;
-    end else if (p3_same_word) begin
+    end else if (p1_fwd3_word) begin
       cur_word = p3_word;
     end
+    lane = '0;
+    for (int i = 0; i < LANES; i++) begin
+      lane |= {LANE_BITS{p1_lane_hot[i]}} & cur_word[i];
+    end
+    if (p1_fwd2_dir) begin
+      lane = p2_lane;
+    end else if (p1_fwd3_dir) begin
+      lane = p3_lane;
+    end
     cur_head = head_rdata;
-    if (p2_same_dir && p2_head_we) begin
+    if (p1_fwd2_dir && p2_head_we) begin
       cur_head = p2_head;
-    end else if (p3_same_dir && p3_head_we) begin
+    end else if (p1_fwd3_dir && p3_head_we) begin
       cur_head = p3_head;
     end
     cur_tail = tail_rdata;
-    if (p2_same_dir && p2_tail_we) begin
+    if (p1_fwd2_dir && p2_tail_we) begin
       cur_tail = p2_tail;
-    end else if (p3_same_dir && p3_tail_we) begin
+    end else if (p1_fwd3_dir && p3_tail_we) begin
       cur_tail = p3_tail;
     end
   end
 
   // P1 UPDATE
-  logic  [LANE_W-1:0]                lane_index;
-  lane_t                             lane;
   lane_t                             lane_next;
   logic  [ LANES-1:0][LANE_BITS-1:0] word_next;
   logic                              head_we;
   logic  [CELL_W-1:0]                head_next;
   logic                              tail_we;
   logic                              make_ready;
-
-  assign lane_index = p1_req.dir_index[LANE_W-1:0];
-  assign lane       = lane_t'(cur_word[lane_index]);
+  logic                              make_wait;
 
   always_comb begin
     lane_next  = lane;
@@ -195,12 +211,18 @@ module ndp_disp_queue
     head_next  = p1_req.handle;
     tail_we    = 1'b0;
     make_ready = 1'b0;
+    make_wait  = 1'b0;
     unique case (p1_req.op)
       QOP_ENQ: begin
         lane_next.count = lane.count + COUNT_W'(1);
         tail_we         = 1'b1;
         head_we         = (lane.count == '0);
-        if (!lane.in_service && !lane.queued) begin
+        // Only a job that finds its queue empty waits: one queued behind
+        // another job of its direction already follows that job.
+        if (lane.count == '0 && p1_req.gate) begin
+          lane_next.waiting = 1'b1;
+          make_wait         = 1'b1;
+        end else if (!lane.in_service && !lane.queued && !lane.waiting) begin
           lane_next.queued = 1'b1;
           make_ready       = 1'b1;
         end
@@ -217,7 +239,14 @@ module ndp_disp_queue
       end
       QOP_REL: begin
         lane_next.in_service = 1'b0;
-        if (lane.count != '0) begin
+        if (lane.count != '0 && !lane.waiting) begin
+          lane_next.queued = 1'b1;
+          make_ready       = 1'b1;
+        end
+      end
+      QOP_WAKE: begin
+        lane_next.waiting = 1'b0;
+        if (!lane.in_service) begin
           lane_next.queued = 1'b1;
           make_ready       = 1'b1;
         end
@@ -228,18 +257,22 @@ module ndp_disp_queue
   end
 
   always_comb begin
-    word_next             = cur_word;
-    word_next[lane_index] = lane_next;
+    for (int i = 0; i < LANES; i++) begin
+      word_next[i] = p1_lane_hot[i] ? lane_next : cur_word[i];
+    end
   end
 
   // P2 REGISTER
-  logic               p2_ready;
-  logic               p2_deq;
-  logic               p2_enq;
-  logic [COUNT_W-1:0] p2_count;
-  logic [ CELL_W-1:0] p2_old_head;
-  logic [ CELL_W-1:0] p2_old_tail;
-  job_t               p2_job;
+  logic                p2_ready;
+  logic                p2_wait;
+  logic [PSEUDO_W-1:0] p2_pseudo;
+  logic [TICKET_W-1:0] p2_ticket;
+  logic                p2_deq;
+  logic                p2_enq;
+  logic [ COUNT_W-1:0] p2_count;
+  logic [  CELL_W-1:0] p2_old_head;
+  logic [  CELL_W-1:0] p2_old_tail;
+  job_t                p2_job;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -254,11 +287,15 @@ module ndp_disp_queue
       p2_dir      <= p1_req.dir_index;
       p2_slot     <= p1_req.slot;
       p2_word     <= word_next;
+      p2_lane     <= lane_next;
       p2_head_we  <= head_we;
       p2_head     <= head_next;
       p2_tail_we  <= tail_we;
       p2_tail     <= p1_req.handle;
       p2_ready    <= make_ready;
+      p2_wait     <= make_wait;
+      p2_pseudo   <= p1_req.pseudo;
+      p2_ticket   <= p1_req.ticket;
       p2_deq      <= (p1_req.op == QOP_DEQ);
       p2_enq      <= (p1_req.op == QOP_ENQ);
       p2_count    <= lane.count;
@@ -269,15 +306,24 @@ module ndp_disp_queue
   end
 
   // P2 OUTPUTS
-  assign rsp_valid  = p2_valid && p2_deq;
-  assign rsp_slot   = p2_slot;
-  assign rsp_count  = p2_count;
-  assign rsp_head   = p2_old_head;
+  assign rsp_valid = p2_valid && p2_deq;
+  assign rsp_slot = p2_slot;
+  assign rsp_count = p2_count;
+  assign rsp_head = p2_old_head;
 
   assign ready_push = p2_valid && p2_ready;
-  assign ready_dir  = p2_dir;
+  assign ready_dir = p2_dir;
 
-  assign enq_push   = p2_valid && p2_enq;
+  assign enq_push = p2_valid && p2_enq;
+
+  assign wait_push = p2_valid && p2_wait;
+  assign wait_pseudo = p2_pseudo;
+
+  always_comb begin
+    wait_entry           = '0;
+    wait_entry.dir_index = p2_dir[ENTRY_W:0];
+    wait_entry.ticket    = p2_ticket;
+  end
 
   always_comb begin
     enq_wr      = '0;
@@ -288,17 +334,9 @@ module ndp_disp_queue
 
   // P3 REGISTER
   always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      p3_valid <= 1'b0;
-    end else begin
-      p3_valid <= p2_valid;
-    end
-  end
-
-  always_ff @(posedge clk) begin
     if (p2_valid) begin
-      p3_dir     <= p2_dir;
       p3_word    <= p2_word;
+      p3_lane    <= p2_lane;
       p3_head_we <= p2_head_we;
       p3_head    <= p2_head;
       p3_tail_we <= p2_tail_we;
