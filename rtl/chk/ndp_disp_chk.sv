@@ -12,7 +12,11 @@ module ndp_disp_chk
 
     // INTERNAL FIFOS
     input logic init_done,
+    input logic job_valid,
     input logic job_ready,
+    /* verilator lint_off UNUSEDSIGNAL */
+    input job_t job_data,  // only the direction, bucket and handle are read
+    /* verilator lint_on UNUSEDSIGNAL */
     input logic ready_push,
     input logic ready_in_ready,
     input logic enq_push,
@@ -39,7 +43,8 @@ module ndp_disp_chk
     input logic     [ENGINES-1:0] cmd_ready,
     input eng_cmd_t               cmd           [ENGINES],
     input logic     [ENGINES-1:0] done_valid,
-    input logic     [ENGINES-1:0] done_ready
+    input logic     [ENGINES-1:0] done_ready,
+    input logic     [ENGINES-1:0] release_dir
 );
 
   // ONE ENGINE PER DIRECTION
@@ -48,6 +53,93 @@ module ndp_disp_chk
       a_one_holder :
       assert property (@(posedge clk) disable iff (!rst_n)
         !(slot_busy[i] && slot_busy[j] && (slot_dir[i] == slot_dir[j])));
+    end
+  end
+
+  // ORDER BEHIND UNTRACKED JOBS
+  // A tracked job that arrives while its direction has no job waiting or
+  // on its way to an engine is ticketed with the untracked jobs accepted so
+  // far on its bucket's pseudo-direction. Untracked jobs count as decided
+  // when the engine that scanned them releases the pseudo-direction, after
+  // their last verdict was taken. Wide counts keep the compare free of wrap.
+  localparam int ORDER_W = 32;
+
+  logic [ORDER_W-1:0] untracked_accepted[PSEUDO_DIRS];
+  logic [ORDER_W-1:0] untracked_decided[PSEUDO_DIRS];
+  logic [COUNT_W-1:0] dir_pending[DIRS];
+  logic ticketed[CELLS];
+  logic [ORDER_W-1:0] ticket[CELLS];
+  logic [ORDER_W-1:0] period_jobs[ENGINES];
+  logic [PSEUDO_W-1:0] period_pseudo[ENGINES];
+
+  logic job_take;
+  logic [DIR_W-1:0] job_dir;
+  logic [PSEUDO_W-1:0] job_bucket;
+
+  logic [ENGINES-1:0] cmd_take;
+  logic job_dir_taken;  // a job of the same direction goes to an engine
+
+  assign cmd_take = cmd_valid & cmd_ready;
+  assign job_take = job_valid && job_ready;
+
+  always_comb begin
+    job_dir_taken = 1'b0;
+    for (int e = 0; e < ENGINES; e++) begin
+      job_dir_taken |= cmd_take[e] && (slot_dir[e] == job_dir);
+    end
+  end
+
+  assign job_dir = job_dir_index(job_data.pseudo, job_data.entry, job_data.dir);
+  always_comb begin
+    job_bucket = flow_pseudo(job_data.flow_id);
+    if (job_data.pseudo) begin
+      job_bucket = job_data.entry[PSEUDO_W-1:0];
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      for (int p = 0; p < PSEUDO_DIRS; p++) begin
+        untracked_accepted[p] <= '0;
+        untracked_decided[p]  <= '0;
+      end
+      for (int d = 0; d < DIRS; d++) begin
+        dir_pending[d] <= '0;
+      end
+      for (int h = 0; h < CELLS; h++) begin
+        ticketed[h] <= 1'b0;
+      end
+      for (int e = 0; e < ENGINES; e++) begin
+        period_jobs[e] <= '0;
+      end
+    end else begin
+      if (job_take) begin
+        if (job_data.pseudo) begin
+          untracked_accepted[job_bucket] <= untracked_accepted[job_bucket] + ORDER_W'(1);
+        end else begin
+          ticketed[job_data.handle] <= (dir_pending[job_dir] == '0);
+          ticket[job_data.handle]   <= untracked_accepted[job_bucket];
+        end
+      end
+      // At most one command a direction a cycle, as one engine holds it.
+      for (int e = 0; e < ENGINES; e++) begin
+        if (cmd_take[e] && !(job_take && slot_dir[e] == job_dir)) begin
+          dir_pending[slot_dir[e]] <= dir_pending[slot_dir[e]] - COUNT_W'(1);
+        end
+      end
+      if (job_take && !job_dir_taken) begin
+        dir_pending[job_dir] <= dir_pending[job_dir] + COUNT_W'(1);
+      end
+      for (int e = 0; e < ENGINES; e++) begin
+        if (cmd_take[e] && cmd[e].job.pseudo) begin
+          period_jobs[e]   <= period_jobs[e] + ORDER_W'(1);
+          period_pseudo[e] <= cmd[e].job.entry[PSEUDO_W-1:0];
+        end
+        if (release_dir[e] && period_jobs[e] != '0) begin
+          untracked_decided[period_pseudo[e]] <= untracked_decided[period_pseudo[e]] + period_jobs[e];
+          period_jobs[e] <= '0;
+        end
+      end
     end
   end
 
@@ -87,6 +179,15 @@ module ndp_disp_chk
 
     a_done_ready :
     assert property (@(posedge clk) disable iff (!rst_n) done_ready[e] |-> done_valid[e]);
+
+    logic [PSEUDO_W-1:0] cmd_bucket;
+
+    assign cmd_bucket = flow_pseudo(engine_cmd.job.flow_id);
+
+    a_untracked_first :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      cmd_take[e] && !engine_cmd.job.pseudo && ticketed[engine_cmd.job.handle] |->
+      untracked_decided[cmd_bucket] >= ticket[engine_cmd.job.handle]);
   end
 
   // QUEUE STATE AND FIFOS
@@ -138,7 +239,9 @@ bind ndp_disp ndp_disp_chk u_ndp_disp_chk (
     .slot_busy     (~slot_idle),
     .slot_dir      (slot_dir),
     .init_done     (init_done),
+    .job_valid     (job.valid),
     .job_ready     (job.ready),
+    .job_data      (job.data),
     .ready_push    (ready_push),
     .ready_in_ready(ready_in_ready),
     .enq_push      (enq_push),
@@ -163,5 +266,6 @@ bind ndp_disp ndp_disp_chk u_ndp_disp_chk (
     .cmd_ready     (eng.cmd_ready),
     .cmd           (eng.cmd),
     .done_valid    (eng.done_valid),
-    .done_ready    (eng.done_ready)
+    .done_ready    (eng.done_ready),
+    .release_dir   (eng.release_dir)
 );
