@@ -106,8 +106,11 @@ known issues, and the test is in the test plan.
      - A fail-open flow that becomes tracked can overtake its own untracked
        packets.
      - minor
-     - Listed as a limit.
-     - Limits of the specification and the known issues.
+     - A tracked packet that finds no other packet of its direction waiting
+       is not dispatched until the untracked packets queued before it on its
+       bucket's pseudo-direction have their verdicts.
+     - ``a_untracked_first`` in the ndp_disp checker;
+       ``test_flow_table.FailOpenOrderTest`` in both builds.
    * - L6
      - A SYN reusing a closed flow's tuple was dropped until the closed
        timeout.

@@ -521,9 +521,12 @@ cell count (cells of accepted packets not yet released).
   on, and a way whose write-back failed is never read back from DRAM
   without a flagged restart.
 * Packets of a flow keep their order when it moves from untracked to
-  tracked: a tracked packet is not dispatched while its bucket's
-  pseudo-direction still holds untracked packets that were queued before
-  it.
+  tracked. A tracked packet that finds no other packet of its flow direction
+  waiting for an engine is not given to an engine until every untracked
+  packet queued before it on its bucket's pseudo-direction (bucket bits
+  [2:0]) has its verdict. A tracked packet queued behind another packet of
+  its direction follows that packet, and untracked packets queued after a
+  tracked packet never delay it.
 
 TCP classes
 -----------

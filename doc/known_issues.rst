@@ -62,8 +62,6 @@ Timing
 Limits of the specification
 ---------------------------
 
-* Order is not kept across the moment an untracked (fail-open) flow becomes
-  tracked.
 * Where a retransmission covers a record with no following record and does
   not end at N, only its CRC can be compared, so a forgery with the same
   CRC-32C passes (``test_retrans.ForgedCrcTest`` shows it).
