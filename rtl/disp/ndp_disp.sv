@@ -17,7 +17,7 @@ module ndp_disp
 
   localparam int WR_FIFO_DEPTH = 8;
   localparam int WR_FIFO_CNT_W = $clog2(WR_FIFO_DEPTH + 1);
-  localparam int WR_FIFO_LIMIT = WR_FIFO_DEPTH - 3;  // room for two in the pipeline
+  localparam int WR_FIFO_LIMIT = WR_FIFO_DEPTH - 4;  // room for three in the pipeline
   localparam int TAG_DEPTH = ENGINES;
 
   // Only the quantum is used here.

@@ -29,7 +29,7 @@ module ndp_disp_order
 );
 
   localparam int WAIT_COUNT_W = $clog2(WAIT_DEPTH + 1);
-  localparam int WAIT_LIMIT = WAIT_DEPTH - 3;  // room for two in the queue pipeline
+  localparam int WAIT_LIMIT = WAIT_DEPTH - 4;  // room for three in the queue pipeline
 
   // UNTRACKED JOB COUNTS
   // Jobs queued, jobs dequeued, and jobs dequeued before the pseudo-direction
@@ -109,6 +109,18 @@ module ndp_disp_order
 
   assign room = &wait_room;
 
+  // A head found passed is offered a cycle later. Its own pop clears the
+  // flag, so the next head is compared before it is offered.
+  logic [PSEUDO_DIRS-1:0] passed_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      passed_q <= '0;
+    end else begin
+      passed_q <= passed & ~wait_pop;
+    end
+  end
+
   // WAKE PICK
   logic [      ENTRY_W:0] wake_tracked;
   /* verilator lint_off UNUSEDSIGNAL */
@@ -124,7 +136,7 @@ module ndp_disp_order
   ) u_wake_pick (
       .clk      (clk),
       .rst_n    (rst_n),
-      .req      (passed),
+      .req      (passed_q),
       .req_data (passed_dir),
       .space    (1'b1),
       .out_ready(wake_grant),

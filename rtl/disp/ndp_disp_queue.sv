@@ -7,7 +7,8 @@ module ndp_disp_queue
     input  logic rst_n,
     output logic init_done,
 
-    // OPERATION, taken whenever valid and init_done
+    // OPERATION, taken whenever valid and init_done, three stages ahead of
+    // its array writes
     input logic  req_valid,
     input qreq_t req,
     input job_t  req_job,
@@ -49,16 +50,34 @@ module ndp_disp_queue
     end
   end
 
-  // P0 READ
-  logic                   p0_valid;
-  logic [WORD_ADDR_W-1:0] p0_word;
+  // P0 REGISTER
+  // Requests are registered ahead of the arrays, so the arbiter in front
+  // drives no read address or enable of the macros.
+  logic                    p0_valid;
+  qreq_t                   p0_req;
+  job_t                    p0_job;
+  logic  [WORD_ADDR_W-1:0] p0_word;
 
-  assign p0_valid = req_valid && init_done;
-  assign p0_word  = req.dir_index[DIR_W-1:LANE_W];
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      p0_valid <= 1'b0;
+    end else begin
+      p0_valid <= req_valid && init_done;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (req_valid && init_done) begin
+      p0_req <= req;
+      p0_job <= req_job;
+    end
+  end
+
+  assign p0_word = p0_req.dir_index[DIR_W-1:LANE_W];
 
   // P1 REGISTER
-  // The forwarding compares against the two operations ahead are made here,
-  // a cycle early, to keep them out of the read-modify-write loop.
+  // The forwarding compares against the two operations ahead are made in
+  // P0, to keep them out of the read-modify-write loop.
   logic              p1_valid;
   qreq_t             p1_req;
   job_t              p1_job;
@@ -80,13 +99,13 @@ module ndp_disp_queue
 
   always_ff @(posedge clk) begin
     if (p0_valid) begin
-      p1_req       <= req;
-      p1_job       <= req_job;
+      p1_req       <= p0_req;
+      p1_job       <= p0_job;
       p1_fwd2_word <= p1_valid && (p1_req.dir_index[DIR_W-1:LANE_W] == p0_word);
       p1_fwd3_word <= p2_valid && (p2_dir[DIR_W-1:LANE_W] == p0_word);
-      p1_fwd2_dir  <= p1_valid && (p1_req.dir_index == req.dir_index);
-      p1_fwd3_dir  <= p2_valid && (p2_dir == req.dir_index);
-      p1_lane_hot  <= LANES'(1) << req.dir_index[LANE_W-1:0];
+      p1_fwd2_dir  <= p1_valid && (p1_req.dir_index == p0_req.dir_index);
+      p1_fwd3_dir  <= p2_valid && (p2_dir == p0_req.dir_index);
+      p1_lane_hot  <= LANES'(1) << p0_req.dir_index[LANE_W-1:0];
     end
   end
 
@@ -132,7 +151,7 @@ module ndp_disp_queue
       .waddr(p2_dir),
       .wdata(p2_head),
       .re   (p0_valid),
-      .raddr(req.dir_index),
+      .raddr(p0_req.dir_index),
       .rdata(head_rdata)
   );
 
@@ -145,7 +164,7 @@ module ndp_disp_queue
       .waddr(p2_dir),
       .wdata(p2_tail),
       .re   (p0_valid),
-      .raddr(req.dir_index),
+      .raddr(p0_req.dir_index),
       .rdata(tail_rdata)
   );
 
