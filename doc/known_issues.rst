@@ -49,9 +49,10 @@ Timing
 
 * The large build meets 400 MHz only by the synthesis layout estimate (+75
   ps, ``make synth``). With ideal clocks and unbuffered wide nets the MSHR
-  response path of ndp_flow misses by 2,024 ps, the image loader's by 983 ps,
-  the dispatcher's queue address by 368 ps and a table copy's macro address
-  by 77 ps. Two attempts were made (the second added a register slice on the
+  response path of ndp_flow misses by 2,024 ps, the image loader's by 983 ps
+  and a table copy's macro address by 77 ps. The dispatcher meets the clock
+  with 176 ps to spare since its queue requests are registered ahead of the
+  arrays. Two attempts were made (the second added a register slice on the
   read data channel). Layout has not been run, so neither figure is
   confirmed.
 * The write-address select of ``ndp_ram_dp`` sits in the DFA table loop; the
