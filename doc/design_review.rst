@@ -110,7 +110,8 @@ known issues, and the test is in the test plan.
        is not dispatched until the untracked packets queued before it on its
        bucket's pseudo-direction have their verdicts.
      - ``a_untracked_first`` in the ndp_disp checker;
-       ``test_flow_table.FailOpenOrderTest`` in both builds.
+       ``test_disp_order.UntrackedThenTrackedTest`` (fails with the wait
+       removed); ``test_flow_table.FailOpenOrderTest`` in both builds.
    * - L6
      - A SYN reusing a closed flow's tuple was dropped until the closed
        timeout.
