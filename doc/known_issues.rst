@@ -38,9 +38,6 @@ Verification gaps
   does not have, which simulation and synthesis both discard.
 * ``test_flow.SignatureMiddleLastTest`` fails in both builds because the
   out-of-order table is not built (listed in ``dv/tests/known_failures.txt``).
-* The three ``test_rst`` tests, ``test_flow.BlockAndResetRuleTest`` and
-  ``test_flow.ReconnectAfterResetRuleTest`` fail because RST generation is not
-  built: the model predicts two RSTs for each reset verdict and counter 59.
 * ``test_regs.RegisterAccessTest``, ``test_regs.RegisterHeaderTest`` and
   ``test_startup.StartupTest`` fail because the block and the register header
   do not have ``TIMEOUT_HOLD``, ``SWEEP_INTERVAL`` and the table-error bits yet.
