@@ -3,7 +3,7 @@ from dataclasses import dataclass, field
 from . import frames
 from .frames import (TCP_ACK, TCP_FIN, TCP_RST, TCP_SYN, RSN_NONE, RSN_MIDSTREAM,
                      RSN_TABLE_FULL, RSN_SYN_EST, RSN_RST_INEXACT, RSN_OUT_WINDOW,
-                     RSN_OVERLAP, RSN_CLOSED, RSN_OOO_TABLE, RSN_RULE,
+                     RSN_OVERLAP, RSN_CLOSED, RSN_OOO_TABLE, RSN_OOO_POOL, RSN_RULE,
                      RSN_BLOCKED, RSN_RESET_FLOW)
 from .layout import FS_SYN_ONLY, FS_ESTABLISHED, FS_CLOSED
 
@@ -18,7 +18,18 @@ MS_PICKUP, MS_DROP, MS_HOST = range(3)
 CNT_RX, CNT_TX, CNT_HOST, CNT_ALERT, CNT_ALERT_LOST, CNT_RESTART, CNT_HIT, CNT_MISS = range(8)
 CNT_DROP_BASE = 8
 CNT_HOST_BASE = 32
-COUNTERS = 56
+CNT_TABLE_ERROR, CNT_HELD, CNT_AGED, CNT_RST = range(56, 60)
+COUNTERS = 60
+
+# out-of-order table
+OOO_SEGMENTS = 8                  # held segments a direction
+OOO_PIN_WAYS = 3                  # ways of a set that held segments may pin
+
+# Choices the specification leaves open. The first reason of each tuple is the
+# model's prediction; the tests accept any of them.
+OOO_OVERLAP_REASONS = (RSN_OVERLAP, RSN_OOO_TABLE)     # overlaps a held segment
+HOLD_TIMEOUT_REASONS = (RSN_OOO_TABLE, RSN_OOO_POOL)   # freed by TIMEOUT_HOLD
+CLOSE_FREE_REASONS = (RSN_CLOSED, RSN_OOO_TABLE)       # freed when its flow closes
 
 
 def seq_lt(a, b):
@@ -48,6 +59,36 @@ def key_bytes(key):
             + port_lo.to_bytes(2, "big") + port_hi.to_bytes(2, "big"))
 
 
+def hold_span(seq, length, flags):
+    """Sequence range a held segment occupies; a zero-length FIN or RST takes its own number."""
+    return seq, (seq + max(length + (1 if flags & TCP_FIN else 0), 1)) & MASK32
+
+
+def spans_overlap(first, second):
+    return seq_lt(first[0], second[1]) and seq_lt(second[0], first[1])
+
+
+def pool_fits(used, cells, cap):
+    return used + cells <= cap
+
+
+def release_due(head_seq, nxt):
+    """A held head re-enters once N reaches it; one below N is classed again as an overlap."""
+    return seq_le(head_seq, nxt)
+
+
+def age_window(timeout, prescale, buckets, interval):
+    """Idle cycles below which a way is never retired, and past which it surely is.
+
+    Last-seen times are kept in ticks, so a way can be judged one tick early or
+    late, and the sweep reaches its bucket once a pass.
+    """
+    tick = prescale + 1
+    never = max(timeout - 1, 0) * tick
+    surely = (timeout + 2) * tick + buckets * interval + 200
+    return never, surely
+
+
 def crc32c(data, crc=0):
     crc ^= MASK32
     for byte in data:
@@ -71,6 +112,14 @@ class Config:
     start_state: int = 0
     quantum: int = 2048
     cache_sets: int = 1024
+    ooo_directions: int = 64
+    ooo_pool_cells: int = 512
+    time_prescale: int = 0xFFFF
+    timeout_est: int = 0xFFFF
+    timeout_syn: int = 0xFFFF
+    timeout_closed: int = 0xFFFF
+    timeout_hold: int = 0xFFFF
+    sweep_interval: int = 0
 
     def host(self, reason):
         if reason in ALWAYS_DROP:
@@ -127,6 +176,13 @@ class Flow:
     tcp: list = field(default_factory=lambda: [TcpDir(), TcpDir()])
     scan: list = field(default_factory=list)
     reset_bit: bool = False
+    reset_race: bool = False
+    reset_dir: int = 0
+    recent: list = field(default_factory=list)       # outcomes that may still be undecided
+    last_cycle: int = 0
+    held: list = field(default_factory=lambda: [[], []])    # per direction, in sequence order
+    released: list = field(default_factory=lambda: [[], []])
+    release_base: list = field(default_factory=lambda: [0, 0])
 
     @property
     def flow_id(self):
@@ -141,6 +197,15 @@ class Covered:
     lengths: list
     next_slot: int = None     # record starting where the last covered one ends
     at_n: bool = False        # the last covered one ends at N
+
+
+@dataclass(eq=False)
+class Held:
+    seg: object
+    span: tuple
+    outcome: object
+    cells: int
+    cycle: int
 
 
 @dataclass
@@ -183,6 +248,9 @@ class Outcome:
     kind: str = ""            # scan kind
     tracked: bool = False
     differs: bool = False     # accepted retransmission whose bytes differ from those scanned
+    options: list = None      # (action, reason) pairs the specification allows, the first predicted
+    released: list = field(default_factory=list)   # earlier held outcomes settled by this frame
+    loosened: list = field(default_factory=list)   # earlier outcomes made free by this frame
 
     @property
     def tdest(self):
@@ -196,23 +264,30 @@ class Outcome:
 # MODEL
 
 class Model:
-    def __init__(self, config=None, dfa=None):
+    def __init__(self, config=None, dfa=None, time_source=None):
         self.config = config or Config()
         self.dfa = dfa
         self.flows = {}             # key -> Flow
         self.buckets = {}           # bucket -> [Flow or None] * 4
         self.cache = {}             # set -> cached flows, least recently used first
         self.counters = [0] * COUNTERS
+        self.flexible = []          # counter events of free outcome: tuples of indices, None for none
         self.clock = 0
-        self.ooo_table = False
+        self.time_source = time_source or (lambda: self.clock)
+        self.ooo_table = True
         self.epochs = 0
         self.taken_over = []        # (lost flow, key of the new flow)
+        self.table_error = False
+        self.reset_races = False    # True: later packets of a reset flow take the allowed set
+        self.settled = []           # held outcomes settled outside process()
+        self.retired = []
 
     # table and image commands
     def table_clear(self):
         self.flows.clear()
         self.buckets.clear()
         self.cache.clear()
+        self.table_error = False
 
     def image_loaded(self, dfa):
         self.dfa = dfa
@@ -221,10 +296,92 @@ class Model:
 
     def reset(self):
         self.counters = [0] * COUNTERS
+        self.flexible = []
         self.config.generation = 0
         self.config.start_state = 0
         self.dfa = None
         self.cache.clear()
+
+    # TABLE ERRORS AND AGING
+
+    def flow_table_error(self, responses=1, beats=1):
+        """An error response: misses take the table-full policy until the next table clear.
+
+        The specification counts error responses; a read burst may be counted
+        once or once a beat, so the beats past the first are counted as free.
+        """
+        self.table_error = True
+        self.counters[CNT_TABLE_ERROR] += responses
+        self.flexible += [(CNT_TABLE_ERROR, None)] * (responses * (beats - 1))
+
+    def timeout_of(self, flow):
+        config = self.config
+        return {FS_SYN_ONLY: config.timeout_syn, FS_ESTABLISHED: config.timeout_est,
+                FS_CLOSED: config.timeout_closed}[flow.state]
+
+    def sweep(self, now=None):
+        """Retire every way idle past its timeout; a way in the uncertain window is an error."""
+        now = self.time_source() if now is None else now
+        config = self.config
+        retired, unsure = [], []
+        for flow in list(self.flows.values()):
+            if any(flow.held):
+                continue
+            never, surely = age_window(self.timeout_of(flow), config.time_prescale,
+                                       1 << config.bucket_log2, config.sweep_interval)
+            idle = now - flow.last_cycle
+            if config.sweep_interval and idle >= surely:
+                retired.append(flow)
+            elif config.sweep_interval and idle > never:
+                unsure.append(flow)
+        for flow in retired:
+            self.retire(flow)
+        return retired, unsure
+
+    def retire(self, flow):
+        del self.flows[flow.key]
+        self.buckets[flow.bucket][flow.way] = None
+        entries = self._set_of(flow)
+        if flow in entries:
+            entries.remove(flow)
+        self.counters[CNT_AGED] += 1
+        self.retired.append(flow)
+
+    def uncache(self, flow):
+        """The testbench saw the block evict this flow (its write-back left)."""
+        entries = self._set_of(flow)
+        if flow in entries:
+            entries.remove(flow)
+
+    # HELD SEGMENTS
+
+    def held_cells(self):
+        return sum(held.cells for flow in self.flows.values() for side in flow.held for held in side)
+
+    def held_directions(self):
+        return sum(1 for flow in self.flows.values() for side in flow.held if side)
+
+    def expire_holds(self, now=None):
+        """Free every held segment older than TIMEOUT_HOLD by the same window as the sweep."""
+        now = self.time_source() if now is None else now
+        config = self.config
+        never, surely = age_window(config.timeout_hold, config.time_prescale, 0, 0)
+        freed, unsure = [], []
+        for flow in list(self.flows.values()):
+            for side in flow.held:
+                for held in list(side):
+                    if now - held.cycle >= surely:
+                        side.remove(held)
+                        self._settle_drop(held.outcome, HOLD_TIMEOUT_REASONS)
+                        self.settled.append(held.outcome)
+                        freed.append(held)
+                    elif now - held.cycle > never:
+                        unsure.append(held)
+        return freed, unsure
+
+    def take_settled(self):
+        settled, self.settled = self.settled, []
+        return settled
 
     def bucket_of(self, key):
         value = toeplitz(self.config.hash_key, key_bytes(key))
@@ -243,7 +400,8 @@ class Model:
         else:
             outcome = self._segment(decoded.segment)
         outcome.segment = outcome.segment or decoded.segment
-        self._count(outcome)
+        if outcome.action != "held":
+            self._count(outcome)
         return outcome
 
     def _class(self, reason, port):
@@ -252,6 +410,12 @@ class Model:
         return Outcome("drop", reason, port)
 
     def _count(self, outcome):
+        if outcome.options:
+            # free outcomes are counted by the scoreboard once it has seen which one left
+            for alert in outcome.alerts:
+                if not alert.optional:
+                    self.counters[CNT_ALERT] += 1
+            return
         if outcome.action == "forward":
             self.counters[CNT_TX] += 1
         elif outcome.action == "host":
@@ -267,34 +431,139 @@ class Model:
 
     def _segment(self, seg):
         flow = self.flows.get(seg.key)
+        if flow is not None and not self.cached(flow) and self.table_error:
+            self.counters[CNT_MISS] += 1
+            return self._full(seg, self.bucket_of(seg.key))
         if flow is not None:
             self._touch(flow)
-            return self._tcp(seg, flow, "hit")
+            flow.last_cycle = self.time_source()
+            self._reentry_race(seg, flow)
+            racing = flow.reset_race
+            outcome = self._settle(seg, flow, self._tcp(seg, flow, "hit"))
+            if racing and outcome.options is None and outcome.action != "held":
+                outcome.options = [(outcome.action, outcome.reason), ("drop", RSN_CLOSED)]
+                if outcome.action == "drop" and outcome.reason == RSN_CLOSED:
+                    outcome.options = None
+            if self.reset_races:
+                flow.recent = [earlier for earlier in flow.recent
+                               if not getattr(earlier, "left", False)] + [outcome]
+            return outcome
         self.counters[CNT_MISS] += 1
         bucket = self.bucket_of(seg.key)
         ways = self.buckets.setdefault(bucket, [None] * 4)
         syn = seg.has(TCP_SYN) and not seg.has(TCP_ACK)
         if not syn and self.config.midstream != MS_PICKUP:
             return self._class(RSN_MIDSTREAM, seg.port)
+        if self.table_error:
+            return self._full(seg, bucket)
         way = self._allocate(ways)
         if way is None:
-            if self.config.fail_closed:
-                return self._class(RSN_TABLE_FULL, seg.port)
-            return self._untracked(seg, bucket)
+            return self._full(seg, bucket)
         victim = ways[way]
         if victim is not None:
             del self.flows[victim.key]
             self.taken_over.append((victim, seg.key))
         flow = Flow(key=seg.key, bucket=bucket, way=way, last_seen=self.clock,
                     state=FS_SYN_ONLY if syn else FS_ESTABLISHED)
+        flow.last_cycle = self.time_source()
         flow.scan = [self._fresh_scan(), self._fresh_scan()]
         ways[way] = flow
         self.flows[seg.key] = flow
         self._install(flow)
         if syn:
-            return self._tcp(seg, flow, "new")
+            return self._settle(seg, flow, self._tcp(seg, flow, "new"))
         flow.scan[0].restarted = flow.scan[1].restarted = True
-        return self._tcp(seg, flow, "pickup")
+        return self._settle(seg, flow, self._tcp(seg, flow, "pickup"))
+
+    def _full(self, seg, bucket):
+        if self.config.fail_closed:
+            return self._class(RSN_TABLE_FULL, seg.port)
+        return self._untracked(seg, bucket)
+
+    def _reentry_race(self, seg, flow):
+        """A segment beyond the N of the last gap filler may meet its released heads still held.
+
+        It is then held too and re-enters behind them, with the same outcome, so
+        only the count of segments taken into the table is free.
+        """
+        direction = seg.dir
+        waiting = [outcome for outcome in flow.released[direction]
+                   if outcome.action != "drop" and not getattr(outcome, "left", False)]
+        flow.released[direction] = waiting
+        carries = seg.pay_len or seg.has(TCP_FIN) or seg.has(TCP_RST)
+        if waiting and carries and seq_lt(flow.release_base[direction], seg.seq):
+            self.flexible.append((CNT_HELD, None))
+
+    # re-entry of held heads, and the freeing of a closed flow's held segments
+    def _settle(self, seg, flow, outcome):
+        direction = seg.dir
+        first = True
+        while flow.state != FS_CLOSED and not getattr(outcome, "reset", False):
+            side = flow.held[direction]
+            if not side or not release_due(side[0].span[0], flow.tcp[direction].nxt):
+                break
+            if first:
+                flow.release_base[direction] = flow.tcp[direction].nxt
+                first = False
+            held = side.pop(0)
+            flow.released[direction].append(held.outcome)
+            result = self._tcp(held.seg, flow, "reentry")
+            if result.action == "held":
+                # still beyond N after all; it keeps its place
+                side.insert(0, held)
+                break
+            self._copy_into(held.outcome, result)
+            self._count(held.outcome)
+            outcome.released.append(held.outcome)
+        if flow.state == FS_CLOSED:
+            for side in flow.held:
+                for held in side:
+                    self._settle_drop(held.outcome, CLOSE_FREE_REASONS)
+                    outcome.released.append(held.outcome)
+                side.clear()
+        return outcome
+
+    @staticmethod
+    def _copy_into(target, source):
+        released = target.released
+        target.__dict__.update(source.__dict__)
+        target.released = released
+
+    def _settle_drop(self, outcome, reasons):
+        outcome.action, outcome.reason = "drop", reasons[0]
+        outcome.port = outcome.segment.port if outcome.segment else 0
+        if len(reasons) > 1:
+            outcome.options = [("drop", reason) for reason in reasons]
+        self._count(outcome)
+
+    def _hold(self, seg, flow):
+        config = self.config
+        side = flow.held[seg.dir]
+        span = hold_span(seg.seq, seg.pay_len, seg.flags)
+        if any(spans_overlap(span, held.span) for held in side):
+            outcome = self._reject(seg, OOO_OVERLAP_REASONS[0], flow)
+            outcome.options = [("host" if config.host(reason) else "drop", reason)
+                               for reason in OOO_OVERLAP_REASONS]
+            return outcome
+        if len(side) >= OOO_SEGMENTS:
+            return self._reject(seg, RSN_OOO_TABLE, flow)
+        if not side and self.held_directions() >= config.ooo_directions:
+            return self._reject(seg, RSN_OOO_TABLE, flow)
+        if not any(flow.held):
+            pinned = [entry for entry in self._set_of(flow) if any(entry.held)]
+            if len(pinned) >= OOO_PIN_WAYS:
+                return self._reject(seg, RSN_OOO_TABLE, flow)
+        cells = seg.cells
+        if not pool_fits(self.held_cells(), cells, config.ooo_pool_cells):
+            return self._reject(seg, RSN_OOO_POOL, flow)
+        outcome = Outcome("held", RSN_NONE, seg.port, flow=flow, direction=(seg.key, seg.dir),
+                          tracked=True, segment=seg)
+        position = 0
+        while position < len(side) and seq_lt(side[position].span[0], span[0]):
+            position += 1
+        side.insert(position, Held(seg, span, outcome, cells, self.time_source()))
+        self.counters[CNT_HELD] += 1
+        return outcome
 
     def _allocate(self, ways):
         # only a SYN-only way held in DRAM alone can be taken over, the oldest first
@@ -330,11 +599,12 @@ class Model:
             self._install(flow)
 
     def _install(self, flow):
-        # pins are not modelled: every way of the set is taken as unpinned
+        # only pins of held segments are modelled: other packets are taken as gone
         entries = self._set_of(flow)
         if len(entries) == 4:
-            syn_only = [entry for entry in entries if entry.state == FS_SYN_ONLY]
-            entries.remove(syn_only[0] if syn_only else entries[0])
+            unpinned = [entry for entry in entries if not any(entry.held)]
+            syn_only = [entry for entry in unpinned if entry.state == FS_SYN_ONLY]
+            entries.remove(syn_only[0] if syn_only else unpinned[0])
         entries.append(flow)
 
     def _fresh_scan(self):
@@ -379,7 +649,7 @@ class Model:
                 flow.state = FS_CLOSED
                 return self._job(seg, flow, "empty", job_seq)
             if td.syn_seen and seq_lt(td.nxt, seq) and seq_le(seq, td.wre):
-                return self._reject(seg, RSN_OOO_TABLE, flow)
+                return self._hold(seg, flow)
             return self._reject(seg, RSN_RST_INEXACT, flow)
 
         # rule 3, SYN
@@ -444,7 +714,7 @@ class Model:
         if length == 0 and fin and td.fin_seen and ((seq + 1) & MASK32) == td.nxt:
             return self._job(seg, flow, "empty", job_seq)
         if seq_lt(td.nxt, seq) and (not td.ack_seen or seq_le(end, td.wre)):
-            return self._reject(seg, RSN_OOO_TABLE, flow)
+            return self._hold(seg, flow)
         if seq_lt(seq, td.nxt):
             covered = self._covered(td, seq, length)
             if covered is None:
@@ -539,12 +809,66 @@ class Model:
         outcome.flow = flow
         outcome.tracked = True
         outcome.direction = (seg.key, d)
+        if flow.reset_race:
+            return self._after_reset(seg, flow, outcome)
         if flow.reset_bit and outcome.action == "forward":
             outcome.action, outcome.reason, outcome.port = "drop", RSN_RESET_FLOW, seg.port
         if outcome.reset:
             flow.reset_bit = True
-            flow.state = FS_CLOSED
+            if self.reset_races:
+                self._open_reset_race(flow, d, outcome)
+            else:
+                flow.state = FS_CLOSED
         return outcome
+
+    # RESET VERDICTS RACING LATER PACKETS
+
+    def _open_reset_race(self, flow, direction, outcome):
+        """Until the flow is quiet, its TCP part goes on as if the reset-flow write had not landed.
+
+        Every later packet may instead meet the closed flow, and a verdict of the
+        reverse direction may be decided before or after the reset verdict.
+        Earlier reverse-direction packets that have not left are free the same way.
+        """
+        flow.reset_race, flow.reset_dir = True, direction
+        for earlier in flow.recent:
+            if (earlier.direction == (flow.key, 1 - direction) and not getattr(earlier, "left", False)
+                    and earlier.action != "drop" and earlier.options is None):
+                self._uncount(earlier)
+                earlier.options = [(earlier.action, earlier.reason), ("drop", RSN_RESET_FLOW)]
+                outcome.loosened.append(earlier)
+        flow.recent = []
+
+    def _after_reset(self, seg, flow, outcome):
+        # a queued packet of the reset direction is decided after the reset verdict
+        reverse = seg.dir != flow.reset_dir
+        verdict = ("drop", RSN_RULE) if outcome.reset else (outcome.action, outcome.reason)
+        options = [] if not reverse and verdict[0] == "forward" else [verdict]
+        for extra in (("drop", RSN_RESET_FLOW), ("drop", RSN_CLOSED)):
+            if extra not in options:
+                options.append(extra)
+        outcome.action, outcome.reason = options[0]
+        outcome.port = seg.port ^ 1 if outcome.action == "forward" else seg.port
+        outcome.options = options
+        outcome.reset = False
+        return outcome
+
+    def _uncount(self, outcome):
+        if outcome.action == "forward":
+            self.counters[CNT_TX] -= 1
+        elif outcome.action == "host":
+            self.counters[CNT_HOST] -= 1
+            self.counters[CNT_HOST_BASE + outcome.reason] -= 1
+        else:
+            self.counters[CNT_DROP_BASE + outcome.reason] -= 1
+
+    def quiet(self):
+        """Every packet so far has left: reset-flow writes have landed."""
+        for flow in self.flows.values():
+            if flow.reset_race:
+                flow.reset_race = False
+                flow.state = FS_CLOSED
+            flow.recent = []
 
     def _scan(self, seg, scan, kind, flow_id, direction, job_seq, rec_slot=None):
         fin = 1 if seg.has(TCP_FIN) else 0
