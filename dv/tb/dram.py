@@ -25,6 +25,7 @@ class DelayedRamRead(AxiRamRead):
         self.arrived = Event()
         self.responder = None
         self.reads = 0
+        self.fault = None           # fault(kind, address) is true for a burst to answer SLVERR
         super().__init__(*args, **kwargs)
 
     def _handle_reset(self, state):
@@ -57,11 +58,12 @@ class DelayedRamRead(AxiRamRead):
             assert size == self.byte_lanes, f"narrow read arsize {int(ar.arsize)}"
             assert int(ar.arburst) == 1, "non-INCR read burst"
             assert 0x1000 - (address & 0xFFF) >= size * length, f"read crosses 4 KB at {address:#x}"
+            failed = self.fault is not None and self.fault("read", address, length)
             for beat in range(length):
                 response = self.r_channel._transaction_obj()
                 response.rid = arid
                 response.rlast = beat == length - 1
-                response.rresp = AxiResp.OKAY
+                response.rresp = AxiResp.SLVERR if failed else AxiResp.OKAY
                 word = (address // self.byte_lanes + beat) * self.byte_lanes
                 response.rdata = int.from_bytes(self.read(word % self.size, self.byte_lanes), "little")
                 await self.r_channel.send(response)
@@ -70,10 +72,14 @@ class DelayedRamRead(AxiRamRead):
 class CountingRamWrite(AxiRamWrite):
     def __init__(self, *args, **kwargs):
         self.writes = 0
+        self.fault = None
         super().__init__(*args, **kwargs)
 
     async def _write(self, address, data):
         self.writes += 1
+        # the slave model answers SLVERR for a burst in which a write raised
+        if self.fault is not None and self.fault("write", address, 1, data):
+            raise IOError(f"injected write error at {address:#x}")
         await super()._write(address, data)
 
 
@@ -87,8 +93,33 @@ class Dram(Memory):
         self.read_if = DelayedRamRead(bus.read, clock, reset, reset_active_level=False, mem=self.mem,
                                       latency=latency, cycle=cycle)
         self.rng = random.Random(seed)
+        self.cycle = cycle
+        self.armed = []             # [kind, low, high] waiting for their first access
+        self.failing = []           # (kind, low, high, until cycle) of bursts being failed
+        self.failures = []          # (kind, address, beats or data) of every failed access
+        self.write_if.fault = self._fault
+        self.read_if.fault = self._fault
         for handler in (self.write_if, self.read_if):
-            handler.log.setLevel("WARNING")
+            handler.log.setLevel("ERROR")
+
+    def fail_next(self, kind, low, high):
+        """Answer SLVERR to the next read or write burst that starts in [low, high)."""
+        self.armed.append([kind, low, high])
+
+    def _fault(self, kind, address, beats, data=None):
+        now = self.cycle()
+        for failing_kind, low, high, until in self.failing:
+            if failing_kind == kind and low <= address < high and now <= until:
+                return True
+        for entry in self.armed:
+            if entry[0] == kind and entry[1] <= address < entry[2]:
+                self.armed.remove(entry)
+                # the rest of the burst fails too: the same 128-byte block, a few cycles
+                block = address & ~0x7F
+                self.failing.append((kind, block, block + 128, now + 8))
+                self.failures.append((kind, address, data if data is not None else beats))
+                return True
+        return False
 
     def summary(self):
         return (f"DRAM read bursts {self.read_if.reads}, write operations {self.write_if.writes}, "

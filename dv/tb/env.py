@@ -21,6 +21,7 @@ CELLS = 512 if SMALL else 2048
 ENGINES = 4 if SMALL else 20
 CACHE_SETS = 256 if SMALL else 1024
 MSHRS = 8 if SMALL else 32
+OOO_DIRECTIONS = 16 if SMALL else 64
 CASES = os.path.join(os.path.dirname(os.path.dirname(os.path.abspath(__file__))), "tests", "cases")
 
 IMAGE_BASE = 0x0010_0000
@@ -30,6 +31,11 @@ RECORD_BASE = 0x0200_0000
 
 class TestFailure(AssertionError):
     pass
+
+
+def new_model(hash_key=regs.HASH_KEY_DEFAULT):
+    return ndp.Model(ndp.Config(hash_key=hash_key, cache_sets=CACHE_SETS,
+                                ooo_directions=OOO_DIRECTIONS, ooo_pool_cells=CELLS // 4))
 
 
 # SEQUENCE ITEMS
@@ -122,7 +128,8 @@ class Bench:
         self.rng = random.Random(seed)
         self.cycle = 0
         self.last_activity = 0
-        self.model = ndp.Model(ndp.Config(hash_key=regs.HASH_KEY_DEFAULT, cache_sets=CACHE_SETS))
+        self.model = new_model()
+        self.model.time_source = lambda: self.cycle
         self.rx = AxiStreamSource(AxiStreamBus.from_prefix(dut, "s_axis_rx"), dut.clk, dut.rst_n,
                                   reset_active_level=False)
         self.tx = AxiStreamSink(AxiStreamBus.from_prefix(dut, "m_axis_tx"), dut.clk, dut.rst_n,
@@ -346,7 +353,8 @@ class NdpTest(uvm_test):
         while True:
             await ClockCycles(cocotb.top.clk, 100)
             if bench.rx.idle() and scoreboard.outstanding() == 0:
-                await ClockCycles(cocotb.top.clk, 200)
+                # frames that may have been dropped get time to show up all the same
+                await ClockCycles(cocotb.top.clk, 1500 if scoreboard.optional_pending() else 200)
                 return
 
             # an engine scans one byte a cycle, so a long segment is silent for that long
@@ -365,32 +373,39 @@ class NdpTest(uvm_test):
         scoreboard.tshark_check(os.path.join(os.getcwd(), f"{type(self).__name__}.pcap"))
         if cells:
             free = await bench.read(regs.FREE_CELLS) & 0xFFF
-            if free != CELLS:
-                scoreboard.error(f"FREE_CELLS {free} when idle, expected {CELLS}")
+            expected = CELLS - bench.model.held_cells()
+            if free != expected:
+                scoreboard.error(f"FREE_CELLS {free} when idle, expected {expected}")
         if counters:
             self.check_counters(observed)
         if scoreboard.errors:
             raise TestFailure(f"{len(scoreboard.errors)} errors, first: {scoreboard.errors[0]}")
 
     def check_counters(self, observed):
-        expected = self.bench.model.counters
+        scoreboard = self.env.scoreboard
+        expected, flexible = scoreboard.expected_counters(self.bench.model)
         names = {ndp.CNT_RX: "rx", ndp.CNT_TX: "tx", ndp.CNT_HOST: "host", ndp.CNT_ALERT: "alerts",
                  ndp.CNT_ALERT_LOST: "alerts lost", ndp.CNT_RESTART: "restarts",
-                 ndp.CNT_HIT: "hits", ndp.CNT_MISS: "misses"}
-        summary = []
-        for index, value in enumerate(observed):
-            if value or expected[index]:
-                name = names.get(index) or (f"drop {frames.REASON_NAMES.get(index - 8)}" if index < 32
-                                            else f"host {frames.REASON_NAMES.get(index - 32)}")
-                summary.append(f"{name} {value}/{expected[index]}")
-        self.logger.info("counters (block/model): " + ", ".join(summary))
+                 ndp.CNT_HIT: "hits", ndp.CNT_MISS: "misses", ndp.CNT_TABLE_ERROR: "table errors",
+                 ndp.CNT_HELD: "held", ndp.CNT_AGED: "aged", ndp.CNT_RST: "RSTs"}
+
+        def name_of(index):
+            if index in names:
+                return names[index]
+            if index < ndp.CNT_HOST_BASE:
+                return f"drop {frames.REASON_NAMES.get(index - 8)}"
+            return f"host {frames.REASON_NAMES.get(index - 32)}"
+
+        summary = [f"{name_of(index)} {value}/{expected[index]}" for index, value in enumerate(observed)
+                   if value or expected[index]]
+        self.logger.info("counters (block/model): " + ", ".join(summary)
+                         + (f", {len(flexible)} free events" if flexible else ""))
         self.results["counters"] = observed
+
+        # RSTs are predicted by the RST model, not here
         lost = observed[ndp.CNT_ALERT_LOST]
-        for index in list(names)[:6] + list(range(ndp.CNT_DROP_BASE, ndp.COUNTERS)):
-            if index == ndp.CNT_ALERT and (self.env.scoreboard.optional_alerts or lost):
-                continue
-            if index == ndp.CNT_ALERT_LOST:
-                continue
-            if observed[index] != expected[index]:
-                name = names.get(index) or (f"drop {index - 8}" if index < 32 else f"host {index - 32}")
-                self.env.scoreboard.error(f"counter {index} ({name}) {observed[index]}, expected {expected[index]}")
+        indices = [index for index in list(names)[:6] + list(range(ndp.CNT_DROP_BASE, ndp.CNT_RST))
+                   if index != ndp.CNT_ALERT_LOST
+                   and not (index == ndp.CNT_ALERT and (scoreboard.optional_alerts or lost))]
+        for index, value, predicted in scoreboard.counter_mismatches(observed, self.bench.model, indices):
+            scoreboard.error(f"counter {index} ({name_of(index)}) {value}, expected {predicted}")

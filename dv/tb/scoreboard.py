@@ -63,8 +63,8 @@ class Scoreboard(uvm_component):
         self.clear()
 
     def clear(self):
-        self.pending = defaultdict(deque)          # frame bytes -> outcomes
-        self.order = defaultdict(deque)            # direction -> forwarded frames in order
+        self.pending = defaultdict(deque)          # frame bytes -> items expected to leave
+        self.order = defaultdict(deque)            # flow direction -> forwarded items in order
         self.expected_alerts = Counter()
         self.optional_alerts = Counter()
         self.extra_alerts = []
@@ -72,6 +72,7 @@ class Scoreboard(uvm_component):
         self.egress_frames = []                    # (bytes, tdest, tuser, cycle)
         self.forwarded = defaultdict(list)         # direction -> [(seq, payload)]
         self.outcomes = []
+        self.items = {}                            # id of an outcome -> its item
         self.scan_streams = {}
         self.latencies = []
         self.alerts_seen = 0
@@ -85,12 +86,60 @@ class Scoreboard(uvm_component):
     def expect(self, item):
         outcome = item.outcome
         self.outcomes.append(item)
-        if outcome.action != "drop":
+        self.items[id(outcome)] = item
+        self.register(item)
+        for settled in outcome.released:
+            self.register(self.items[id(settled)])
+        for earlier in outcome.loosened:
+            self.loosen(self.items[id(earlier)])
+
+    def loosen(self, item):
+        """An earlier outcome became free: its alerts are optional if it has not left."""
+        if getattr(item.outcome, "left", False):
+            return
+        for alert in item.outcome.alerts:
+            key = alert_key(alert)
+            if not alert.optional and self.expected_alerts[key]:
+                self.expected_alerts[key] -= 1
+                self.optional_alerts[key] += 1
+
+    def collect(self, model):
+        """Held segments the model settled outside a frame (timeouts)."""
+        for settled in model.take_settled():
+            self.register(self.items[id(settled)])
+
+    @staticmethod
+    def options(item):
+        outcome = item.outcome
+        return outcome.options or [(outcome.action, outcome.reason)]
+
+    @staticmethod
+    def may_drop(item):
+        return item.outcome.options is not None and any(
+            action == "drop" for action, reason in item.outcome.options)
+
+    @staticmethod
+    def order_key(item):
+        outcome = item.outcome
+        segment = outcome.segment
+        if segment is None or outcome.direction is None:
+            return None
+        return (segment.key, segment.dir)
+
+    def register(self, item):
+        outcome = item.outcome
+        item.chosen = None
+        if outcome.action == "held":
+            return
+        options = self.options(item)
+        if any(action != "drop" for action, reason in options):
             self.pending[item.frame].append(item)
-            if outcome.action == "forward" and outcome.tracked:
-                self.order[outcome.direction].append(item.frame)
+            key = self.order_key(item)
+            if key is not None and any(action == "forward" for action, reason in options):
+                self.order[key].append(item)
         for alert in outcome.alerts:
-            bucket = self.optional_alerts if alert.optional else self.expected_alerts
+            optional = alert.optional or outcome.options is not None
+            bucket = self.optional_alerts if optional else self.expected_alerts
             bucket[alert_key(alert)] += 1
 
     def egress(self, observed):
@@ -104,24 +153,45 @@ class Scoreboard(uvm_component):
         if not queue:
             del self.pending[frame]
         outcome = item.outcome
-        if (tdest, tuser) != (outcome.tdest, outcome.tuser):
-            self.error(f"frame {item.index}: tdest/tuser {tdest}/{tuser:#04x}, expected "
-                       f"{outcome.tdest}/{outcome.tuser:#04x} ({frames.REASON_NAMES[outcome.reason]})")
-        if outcome.action == "forward" and outcome.tracked:
-            order = self.order[outcome.direction]
-            if order and order[0] == frame:
-                order.popleft()
-            else:
-                self.error(f"frame {item.index}: forwarded out of order in its direction")
-                if frame in order:
-                    order.remove(frame)
-        if outcome.action == "forward" and outcome.segment is not None:
+        allowed = []
+        for action, reason in self.options(item):
+            if action == "drop":
+                continue
+            port = item.port ^ 1 if action == "forward" else item.port
+            allowed.append((1 if action == "host" else 0, port << 5 | reason, action))
+        chosen = [action for dest, user, action in allowed if (dest, user) == (tdest, tuser)]
+        if not chosen:
+            expected = ", ".join(f"{dest}/{user:#04x}" for dest, user, action in allowed)
+            self.error(f"frame {item.index}: tdest/tuser {tdest}/{tuser:#04x}, expected {expected} "
+                       f"({frames.REASON_NAMES[outcome.reason]})")
+        item.chosen = (chosen[0], tuser & 0x1F) if chosen else None
+        if getattr(item, "skipped", False):
+            self.error(f"frame {item.index}: left after a later frame of its direction")
+        if chosen and chosen[0] == "forward":
+            self.check_order(item)
             segment = outcome.segment
-            job_seq = (segment.seq + (1 if segment.has(frames.TCP_SYN) else 0)) & 0xFFFFFFFF
-            self.forwarded[outcome.direction].append(
-                (getattr(outcome, "epoch", None), (job_seq, segment.payload)))
+            if segment is not None:
+                job_seq = (segment.seq + (1 if segment.has(frames.TCP_SYN) else 0)) & 0xFFFFFFFF
+                self.forwarded[outcome.direction].append(
+                    (getattr(outcome, "epoch", None), (job_seq, segment.payload)))
+        outcome.left = True
         if item.sent_cycle is not None:
             self.latencies.append((item, cycle - item.sent_cycle))
+
+    def check_order(self, item):
+        key = self.order_key(item)
+        if key is None:
+            return
+        order = self.order[key]
+        # a frame that may be dropped and has not left by now was dropped
+        while order and order[0] is not item and self.may_drop(order[0]):
+            order.popleft().skipped = True
+        if order and order[0] is item:
+            order.popleft()
+        else:
+            self.error(f"frame {item.index}: forwarded out of order in its direction")
+            if item in order:
+                order.remove(item)
 
     def alert(self, data):
         self.alerts_seen += 1
@@ -138,16 +208,22 @@ class Scoreboard(uvm_component):
 
     # checks once traffic has drained
     def outstanding(self):
-        return sum(len(queue) for queue in self.pending.values()) + sum(self.expected_alerts.values())
+        return (sum(1 for queue in self.pending.values() for item in queue if not self.may_drop(item))
+                + sum(self.expected_alerts.values()))
+
+    def optional_pending(self):
+        return sum(1 for queue in self.pending.values() for item in queue if self.may_drop(item))
 
     def pending_bytes(self):
         return sum(len(item.frame) for queue in self.pending.values() for item in queue)
 
     def final_check(self, model, alerts_lost=0):
+        self.collect(model)
         for frame, queue in self.pending.items():
             for item in queue:
-                self.error(f"frame {item.index} never left (expected {item.outcome.action} "
-                           f"{frames.REASON_NAMES[item.outcome.reason]})")
+                if not self.may_drop(item):
+                    self.error(f"frame {item.index} never left (expected {item.outcome.action} "
+                               f"{frames.REASON_NAMES[item.outcome.reason]})")
 
         # alerts dropped for lack of room are counted by the block, not predicted
         missing = sum(self.expected_alerts.values())
@@ -159,6 +235,62 @@ class Scoreboard(uvm_component):
                     self.error(f"missing alert x{count}: {key}")
         self.check_streams(model)
         return self.errors
+
+    # counters of outcomes the specification leaves free
+    def expected_counters(self, model):
+        fixed = list(model.counters)
+        flexible = list(model.flexible)
+        for item in self.outcomes:
+            outcome = item.outcome
+            if outcome.options is None or outcome.action == "held":
+                continue
+            if item.chosen is not None:
+                action, reason = item.chosen
+                if action == "forward":
+                    fixed[ndp.CNT_TX] += 1
+                else:
+                    fixed[ndp.CNT_HOST] += 1
+                    fixed[ndp.CNT_HOST_BASE + reason] += 1
+            else:
+                flexible.append(tuple(ndp.CNT_DROP_BASE + reason
+                                      for action, reason in outcome.options if action == "drop"))
+        return fixed, flexible
+
+    def counter_mismatches(self, observed, model, indices):
+        """Counters that no choice of the free outcomes explains, as (index, observed, expected)."""
+        fixed, flexible = self.expected_counters(model)
+        free = {index: observed[index] - fixed[index] for index in indices}
+        wrong = [(index, observed[index], fixed[index]) for index in indices
+                 if free[index] < 0 or (free[index] and not any(index in event for event in flexible))]
+        if wrong:
+            return wrong
+
+        # each free event adds one to one of its counters (or none, where None is listed)
+        owner = {}
+
+        def place(event_index, seen):
+            for counter in flexible[event_index]:
+                if counter is None or counter not in free or counter in seen:
+                    continue
+                seen.add(counter)
+                slots = owner.setdefault(counter, [])
+                if len(slots) < free[counter]:
+                    slots.append(event_index)
+                    return True
+                for position, other in enumerate(slots):
+                    if place(other, seen):
+                        slots[position] = event_index
+                        return True
+            return False
+
+        # events that must count something are placed first
+        for event_index in sorted(range(len(flexible)), key=lambda index: None in flexible[index]):
+            event = flexible[event_index]
+            if not place(event_index, set()) and None not in event:
+                unplaced = [counter for counter in event if counter in free]
+                return [(counter, observed[counter], fixed[counter]) for counter in unplaced[:1]]
+        return [(index, observed[index], fixed[index]) for index in indices
+                if len(owner.get(index, [])) != free[index]]
 
     def check_streams(self, model):
         """Forwarded bytes must be the bytes the model scanned; re agrees with the DFA."""

@@ -126,3 +126,55 @@ def v4_address(index, base=(10, 0, 0, 0)):
 
 def v6_address(index):
     return f"2001:db8::{index >> 16 & 0xFFFF:x}:{index & 0xFFFF:x}"
+
+
+# FLOWS AIMED AT A BUCKET OR CACHE SET
+
+def key_of(connection):
+    from model import frames
+    return frames.decode(connection.build(0, "A")).segment.key
+
+
+def bucket_of(model, connection):
+    return model.bucket_of(key_of(connection))
+
+
+def aimed(model, count, accept, rng, net=40, server_port=80, limit=200000):
+    """count connections whose buckets accept(bucket, buckets chosen so far) takes.
+
+    The Toeplitz hash of the model places them, so a test can fill one bucket
+    or one cache set, or spread flows over distinct sets.
+    """
+    chosen, buckets = [], []
+    for _ in range(limit):
+        if len(chosen) == count:
+            return chosen
+        index = rng.getrandbits(20)
+        client = f"10.{net + (index >> 16 & 0x7)}.{index >> 8 & 0xFF}.{index & 0xFF}"
+        connection = Connection(client, f"10.{net + 8}.0.1", rng.randrange(1024, 65535),
+                                server_port, rng=rng)
+        bucket = bucket_of(model, connection)
+        if accept(bucket, buckets):
+            chosen.append(connection)
+            buckets.append(bucket)
+    raise ValueError(f"only {len(chosen)} of {count} aimed flows found")
+
+
+def one_set(sets, per_bucket=3, target=None):
+    """Accept buckets of one cache set, at most per_bucket flows a bucket."""
+    def accept(bucket, buckets):
+        first = target if target is not None else (buckets[0] if buckets else bucket)
+        return bucket % sets == first % sets and buckets.count(bucket) < per_bucket
+    return accept
+
+
+def one_bucket(target=None):
+    def accept(bucket, buckets):
+        return bucket == (target if target is not None else (buckets[0] if buckets else bucket))
+    return accept
+
+
+def distinct_sets(sets, avoid=()):
+    def accept(bucket, buckets):
+        return bucket % sets not in {other % sets for other in buckets} | set(avoid)
+    return accept

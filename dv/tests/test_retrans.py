@@ -269,13 +269,13 @@ class SequenceWrapTest(RetransTest):
         self.expect(coalesced, "forward", kind="retrans")
         self.expect(crossing, "drop", frames.RSN_OVERLAP)
 
-        # ahead in the window is held (not built), far ahead is out of window
+        # ahead in the window is held until the flow closes, far ahead is out of window
         held = resend(connection, 0, b"ahead", connection.seq[0] + 100)
         far = resend(connection, 0, b"far ahead", connection.seq[0] + (1 << 30))
         bad_ack = resend(connection, 0, b"ack past N", connection.seq[0],
                          ack=(connection.seq[1] + 1000) & MASK32)
         await self.send([held, far, bad_ack])
-        self.expect(held, "drop", frames.RSN_OOO_TABLE)
+        self.expect(held, "held")
         self.expect(far, "drop", frames.RSN_OUT_WINDOW)
         self.expect(bad_ack, "drop", frames.RSN_OUT_WINDOW)
 
