@@ -4,9 +4,9 @@ import cocotb
 import pyuvm
 from cocotb.triggers import ClockCycles, RisingEdge
 
-from model import ndp
+from model import frames
 from tb import regs
-from tb.env import SMALL, NdpTest, TestFailure
+from tb.env import SMALL, NdpTest, TestFailure, new_model
 from tb.traffic import Connection, udp_frame, v4_address, v6_address
 
 WORDS = (b"lorem ipsum dolor sit amet consectetur adipiscing elit sed do eiusmod tempor "
@@ -22,17 +22,27 @@ def text(rng, size):
 
 
 class Traffic:
-    """Random interleaved traffic of many connections; each keeps its own order."""
+    """Random interleaved traffic of many connections; each keeps its own order.
+
+    A share of the connections hits the reset rule mid-stream, a share closes
+    with an exact RST instead of FINs, and a share of the closed tuples
+    reconnects afterwards with new initial sequence numbers.
+    """
 
     def __init__(self, rng, flows, v6_share=0.3, signature_share=0.2, max_payload=1400,
-                 bad_share=0.02, bypass_share=0.02, block=True):
+                 bad_share=0.02, bypass_share=0.02, block=True, reset_share=0.0, rst_share=0.0,
+                 reconnect_share=0.0):
         self.rng = rng
         self.max_payload = max_payload
         self.signature_share = signature_share
         self.bad_share = bad_share
         self.bypass_share = bypass_share
+        self.reset_share = reset_share
+        self.rst_share = rst_share
+        self.reconnect_share = reconnect_share
         self.signatures = SIGNATURES if block else SIGNATURES[:-1]
         self.connections = []
+        self.closed = []
         for index in range(flows):
             v6 = rng.random() < v6_share
             client = v6_address(index + 1) if v6 else v4_address(index + 1, (10, 50, 0, 0))
@@ -42,20 +52,26 @@ class Traffic:
                                                rng.choice((80, 443, 8080)), ingress=(pair, pair + 1),
                                                v6=v6, rng=rng))
 
-    def script(self, connection, segments):
+    def script(self, connection, segments, kill=True):
         rng = self.rng
         steps = [lambda: [(connection.syn(), connection.port_of(0))],
                  lambda: [(connection.synack(), connection.port_of(1))],
                  lambda: [(connection.ack(0), connection.port_of(0))]]
-        for _ in range(segments):
+        kill_at = rng.randrange(segments) if kill and rng.random() < self.reset_share else None
+        for index in range(segments):
             end = 0 if rng.random() < 0.7 else 1
-            steps.append(lambda end=end: self.segment(connection, end))
-        steps.append(lambda: [(connection.fin(0), connection.port_of(0))])
-        steps.append(lambda: [(connection.fin(1), connection.port_of(1))])
-        steps.append(lambda: [(connection.ack(0), connection.port_of(0))])
+            steps.append(lambda end=end, index=index: self.segment(connection, end, index == kill_at))
+        if rng.random() < self.rst_share:
+            steps.append(lambda: [(connection.rst(0), connection.port_of(0))])
+        else:
+            steps.append(lambda: [(connection.fin(0), connection.port_of(0))])
+            steps.append(lambda: [(connection.fin(1), connection.port_of(1))])
+            steps.append(lambda: [(connection.ack(0), connection.port_of(0))])
+        if rng.random() < self.reconnect_share:
+            self.closed.append(connection)
         return steps
 
-    def segment(self, connection, end):
+    def segment(self, connection, end, kill=False):
         rng = self.rng
         size = rng.choice((0, rng.randrange(1, 64), rng.randrange(64, self.max_payload + 1)))
         payload = bytearray(text(rng, size))
@@ -64,6 +80,9 @@ class Traffic:
             position = rng.randrange(0, max(1, size - len(signature) // 2))
             payload[position:position + len(signature)] = signature
             payload = payload[:max(size, position + len(signature))]
+        if kill:
+            position = rng.randrange(0, len(payload) + 1)
+            payload[position:position] = b"KILL\x00"
         out = []
         if rng.random() < self.bad_share:
             out.append((connection.build(end, "PA", payload=bytes(payload) or b"x", chksum=0xDEAD),
@@ -76,9 +95,7 @@ class Traffic:
         out.append((connection.ack(1 - end), connection.port_of(1 - end)))
         return out
 
-    def frames(self, segments_per_flow):
-        scripts = [self.script(connection, self.rng.randrange(1, 2 * segments_per_flow))
-                   for connection in self.connections]
+    def interleave(self, scripts):
         out = []
         while scripts:
             script = self.rng.choice(scripts)
@@ -87,6 +104,34 @@ class Traffic:
                 scripts.remove(script)
         return out
 
+    def frames(self, segments_per_flow):
+        return self.interleave([self.script(connection, self.rng.randrange(1, 2 * segments_per_flow))
+                                for connection in self.connections])
+
+    def reconnections(self, segments_per_flow):
+        """New connections on the tuples closed before, once the old ones have left."""
+        reused, self.closed = self.closed, []
+        scripts = []
+        for connection in reused:
+            connection.seq = [self.rng.getrandbits(32), self.rng.getrandbits(32)]
+            scripts.append(self.script(connection, self.rng.randrange(1, 2 * segments_per_flow),
+                                       kill=False))
+        self.closed = []
+        return self.interleave(scripts)
+
+
+async def mixed_with_resets(test, traffic, segments_per_flow):
+    """Resets race later packets, so the model takes the allowed set until every packet left."""
+    model = test.bench.model
+    model.reset_races = True
+    await test.send(traffic.frames(segments_per_flow))
+    await test.drain()
+    model.quiet()
+    await test.send(traffic.reconnections(segments_per_flow // 2 + 1))
+    resets = sum(1 for item in test.env.scoreboard.outcomes if item.outcome.reason == frames.RSN_RULE)
+    free = sum(1 for item in test.env.scoreboard.outcomes if item.outcome.options)
+    test.logger.info(f"{resets} rule drops, {free} packets with a free outcome")
+
 
 @pyuvm.test()
 class RandomMixedTest(NdpTest):
@@ -94,20 +139,22 @@ class RandomMixedTest(NdpTest):
     watchdog_cycles = 1500000
 
     async def body(self):
-        traffic = Traffic(random.Random(self.seed), 24 if SMALL else 64)
-        await self.send(traffic.frames(8))
+        traffic = Traffic(random.Random(self.seed), 24 if SMALL else 64, reset_share=0.15,
+                          rst_share=0.15, reconnect_share=0.4)
+        await mixed_with_resets(self, traffic, 8)
 
 
 @pyuvm.test()
 class RandomV6Test(NdpTest):
     seed = 21
     watchdog_cycles = 1500000
-    rules_file = "rules_wide.txt"
+    rules_file = "rules_wide_reset.txt"
 
     async def body(self):
         traffic = Traffic(random.Random(self.seed), 16 if SMALL else 48, v6_share=0.8,
-                          signature_share=0.4, max_payload=2000)
-        await self.send(traffic.frames(6))
+                          signature_share=0.4, max_payload=2000, reset_share=0.2, rst_share=0.15,
+                          reconnect_share=0.4)
+        await mixed_with_resets(self, traffic, 6)
 
 
 @pyuvm.test()
@@ -147,7 +194,8 @@ class ResetMidTrafficTest(NdpTest):
         bench.alert.clear()
         self.env.scoreboard.clear()
         config = bench.model.config
-        bench.model = ndp.Model(ndp.Config(hash_key=config.hash_key, cache_sets=config.cache_sets))
+        bench.model = new_model(config.hash_key)
+        bench.model.time_source = lambda: bench.cycle
         await ClockCycles(dut.clk, 8)
         read = cocotb.start_soon(bench.read(regs.ID))
         await RisingEdge(dut.clk)
