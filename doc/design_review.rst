@@ -28,7 +28,7 @@ known issues, and the test is in the test plan.
        verdict.
      - ``a_pin_underflow`` in the ndp_flow checker, the flow-pipeline
        Murphi model (holds kept through re-entry), unit test
-       ``test_park_full_held``; held segments not built yet (test plan).
+       ``test_park_full_held``, ``test_ooo.MissStormTest``.
    * - R2
      - Records kept the newest four segments, so with ten in flight and the
        first lost, its fast retransmit had no record and the flow stalled.
@@ -55,7 +55,8 @@ known issues, and the test is in the test plan.
      - major
      - Data, FIN and RST segments inside the window beyond N are held,
        zero-length FIN and RST included.
-     - Rule 2 of the TCP classes; out-of-order table not built yet.
+     - Rule 2 of the TCP classes; ``test_ooo.RstBehindHeldTest`` (five
+       delays).
    * - R5
      - A flow's last packet released its pin at its verdict, but its cells
        left the entry's count only at egress. The entry was refilled in
@@ -64,7 +65,7 @@ known issues, and the test is in the test plan.
      - Cells leave the entry's count in the same release as the pin.
      - ``pin_rel`` carries both; ``a_cells_underflow`` and
        ``a_tcp_before_pin`` in the ndp_flow checker; unit tests check pin and
-       cell conservation.
+       cell conservation; ``test_flow_table.SynFloodTest``.
    * - L1
      - A segment forwarded but never delivered was "retransmitted" with other
        bytes of the same CRC-32C and verified.
@@ -100,14 +101,17 @@ known issues, and the test is in the test plan.
      - major
      - A packet whose flow hits never waits on an MSHR.
      - Flow-pipeline Murphi model (deadlock check); unit tests
-       ``test_park_full_held`` and ``test_replay_order``; the full set of held
-       segments waits for the out-of-order table.
+       ``test_park_full_held`` and ``test_replay_order``;
+       ``test_ooo.PinnedSetTest`` (three ways pinned, the fourth churning
+       under misses while the gap fillers arrive).
    * - L5
      - A fail-open flow that becomes tracked can overtake its own untracked
        packets.
      - minor
-     - Listed as a limit.
-     - Limits of the specification and the known issues.
+     - A tracked packet is not dispatched while its bucket's pseudo-direction
+       holds untracked packets queued before it.
+     - The order rule of the context cache;
+       ``test_flow_table.FailOpenOrderTest``.
    * - L6
      - A SYN reusing a closed flow's tuple was dropped until the closed
        timeout.
@@ -164,9 +168,9 @@ known issues, and the test is in the test plan.
        mapping to it take all MSHRs, misses park, the store fills and hits
        stall.
      - major
-     - To be settled with the out-of-order table: held segments may pin at
-       most three ways of a set.
-     - Not built yet (held segments).
+     - Held segments may pin at most three ways of a set; a segment that would
+       pin the fourth is dropped with ``OOO_TABLE``.
+     - ``test_ooo.PinCapTest``, ``test_ooo.PinnedSetTest``.
    * - P3
      - A reconnect on a cached, reset flow inherited the reset bit and the
        old DFA state.
@@ -234,7 +238,7 @@ write-back race with two-beat bucket reads held.
        hold timeout, so a reconnect on the same tuple is refused.
      - minor
      - A flow's held segments are freed when it closes.
-     - Not built yet (held segments).
+     - ``test_ooo.CloseWithHeldTest``.
    * - C5
      - The reverse direction's first job after a new connection cleared the
        reset bit while older packets of that direction were still queued.

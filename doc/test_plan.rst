@@ -62,6 +62,68 @@ Top-level tests
    * - ``test_flow.ReconnectAfterResetRuleTest``
      - a reconnection after a reset rule passes and leaves no block point
        behind (P3, C5)
+   * - ``test_ooo.HoldReleaseTest``
+     - one segment held until its gap fills, with a signature across the two
+   * - ``test_ooo.ReleaseInOrderTest``
+     - four segments held in mixed order leave in sequence order behind one
+       gap filler, with a signature across five segments
+   * - ``test_ooo.HeldOverlapTest``
+     - a copy of a held segment, other bytes at its place and a segment
+       straddling its start are dropped, and the held version is scanned
+   * - ``test_ooo.DirectionFullTest``
+     - a ninth held segment of one direction is dropped with ``OOO_TABLE``
+   * - ``test_ooo.TableFullTest``
+     - held segments of one direction more than the table holds (64 large,
+       16 small) are dropped with ``OOO_TABLE``
+   * - ``test_ooo.PoolFullTest``
+     - held segments past a quarter of the buffer cells are dropped with
+       ``OOO_POOL``
+   * - ``test_ooo.PinCapTest``
+     - held segments pin at most three ways of a set (P2)
+   * - ``test_ooo.MissStormTest``
+     - a flow with held segments stays cached while misses of its set evict
+       every unpinned way, and its segments release after the storm (R1)
+   * - ``test_ooo.PinnedSetTest``
+     - three flows of a set hold segments, the fourth is refused, and the gap
+       fillers hit and release while SYNs of the set miss (L4)
+   * - ``test_ooo.CloseWithHeldTest``
+     - a flow closed by an RST or by FINs frees its held segments and the
+       tuple reconnects at once (C4)
+   * - ``test_ooo.HoldTimeoutTest``
+     - a held segment released before ``TIMEOUT_HOLD``, and one freed after
+       it and sent again in order
+   * - ``test_ooo.RstBehindHeldTest``
+     - D2 held, D1 late, then an RST at the end of D2, at five delays: the RST
+       is judged after D2 and closes the flow (R4)
+   * - ``test_flow_table.FailOpenTest``, ``FailClosedTest``
+     - a fifth flow of a full bucket is untracked and scanned per packet, or
+       refused with ``TABLE_FULL`` (to the host by its class bit), while the
+       bucket's flows stay tracked
+   * - ``test_flow_table.FailOpenOrderTest``
+     - a fail-open packet waits behind a jumbo untracked packet, a SYN-only
+       way leaves the cache and the flow's next SYN installs; the tracked
+       SYN does not leave before the untracked one (L5)
+   * - ``test_flow_table.BucketReadErrorTest``
+     - SLVERR on a bucket read in mid-traffic: counter 56, ``STATUS`` and
+       ``INT_STATUS`` bit 4, every later miss untracked, cached flows go on,
+       and a table clear ends it
+   * - ``test_flow_table.RecordReadErrorTest``
+     - SLVERR on the record read of a flow held in DRAM, with fail closed:
+       its packets and later misses take ``TABLE_FULL`` until a table clear
+   * - ``test_flow_table.WriteBackErrorTest``
+     - SLVERR on a write-back: the evicted flow's next packet is untracked
+       and never resumes from DRAM, cached flows go on
+   * - ``test_flow_table.AgingTest``
+     - the sweep retires closed, SYN-only and established ways by their own
+       timeouts (counter 58 at three times), a busy flow survives, and the
+       next packet of each aged flow is a new flow (midstream drop)
+   * - ``test_flow_table.WriteBackRaceTest``
+     - a SYN-only flow evicted by a new flow of its own bucket misses while
+       its write-back is in flight, at five delays; its DFA state carries
+       across (requirements corner case)
+   * - ``test_flow_table.SynFloodTest``
+     - 30% random-tuple SYNs with egress backpressure: established flows
+       keep their context and every packet, and cells are conserved (R5)
    * - ``test_retrans.CoalescedRetransTest``
      - a retransmission of two recorded segments is verified and forwarded,
        the same with the second record's bytes changed is ``OVERLAP``, and a
@@ -94,8 +156,11 @@ Top-level tests
      - random resends over four flows, some altered or running past N, with
        partial ACKs that free record slots out of sequence order
    * - ``test_traffic.RandomMixedTest``, ``RandomV6Test``
-     - random traffic of many flows, IPv4 and IPv6, against the model and
-       Python's re on the streams rebuilt from egress
+     - random traffic of many flows, IPv4 and IPv6, with reset rules, exact
+       RSTs and reconnections on the same tuples, against the model and
+       Python's re on the streams rebuilt from egress; where a reset verdict
+       races later packets the scoreboard takes the set of outcomes the
+       specification allows
    * - ``test_traffic.BackpressureTest``
      - random backpressure on every port
    * - ``test_traffic.ResetMidTrafficTest``
@@ -106,6 +171,44 @@ Top-level tests
        (B2)
    * - ``test_traffic.LatencyTest``
      - an in-order cached 1,460-byte segment within payload + 96 cycles
+
+Outcomes left open
+------------------
+
+Where the specification lets the order of two events decide an outcome, or
+does not yet fix a choice, the model gives the set of allowed outcomes and
+the scoreboard accepts any of them. A frame that may be dropped and has not
+left is taken as dropped, and it is an error if it leaves after a later
+frame of its direction. Its alerts are optional. Counters are checked by
+finding one choice per free outcome that explains every counter.
+
+.. list-table::
+   :header-rows: 1
+
+   * - case
+     - outcomes accepted
+   * - a packet of a flow after its reset verdict, until the flow is quiet
+     - ``CLOSED``, or its own class; a verdict of the reverse direction
+       forwarded or dropped with ``RESET_FLOW``, one of the reset
+       direction dropped with ``RESET_FLOW`` or ``BLOCKED``
+   * - an earlier packet of the reverse direction that has not left at the
+       reset verdict
+     - its own outcome, or ``RESET_FLOW``
+   * - a segment overlapping a held segment
+     - dropped with ``OVERLAP`` or ``OOO_TABLE``
+   * - a held segment freed by ``TIMEOUT_HOLD``
+     - dropped with ``OOO_TABLE`` or ``OOO_POOL``
+   * - a held segment freed when its flow closes
+     - dropped with ``CLOSED`` or ``OOO_TABLE``
+   * - a segment of a direction whose released segments have not re-entered
+     - counted in counter 57 or not
+   * - an error response on a read burst
+     - counter 56 counts it once or once a beat
+
+Reconnections in random traffic are sent after every earlier packet has
+left, so the SYN holds the entry's only pin. The sweep and the hold timeout
+are checked only outside a window of one tick either side of the timeout
+plus one sweep pass.
 
 Unit tests
 ----------
@@ -138,10 +241,6 @@ Planned tests
 These cases need parts that are not built yet (see the known issues). Each
 is written against the rule already in the specification.
 
-* Held segments under a miss storm in their set (R1), a set fully pinned by
-  held segments with at most three ways pinned (L4, P2), D1 late, D2 held,
-  then an RST at the end of D2 at several delays (R4), a closed flow's held
-  segments freed (C4).
 * A reset rule hit while the reverse direction has queued segments, both
   RSTs checked by tshark (R3); the RST after a retransmission and after a
   refill (P4, C2, C3).
