@@ -40,9 +40,14 @@ Verification gaps
   does not have, which simulation and synthesis both discard.
 * ``test_flow.SignatureMiddleLastTest`` fails in both builds because the
   out-of-order table is not built (listed in ``dv/tests/known_failures.txt``).
-* The model does not predict the hit and miss counters, and random traffic
-  avoids reset rules and reconnections, whose outcome depends on timing
-  across directions (both have directed tests).
+* The model does not predict the hit and miss counters, and the testbench
+  does not compare counter 59 (RSTs), which the RST model is to predict.
+* Random traffic sends its reconnections only once every packet of the old
+  connection has left, so a reconnecting SYN that meets the old connection's
+  pins (and is ``CLOSED``) is shown by directed tests only.
+* After a reset verdict in random traffic the scoreboard accepts
+  ``CLOSED`` for any later packet of the flow, without checking that once
+  one packet met the closed flow every later one does.
 
 Timing
 ------
@@ -62,8 +67,6 @@ Timing
 Limits of the specification
 ---------------------------
 
-* Order is not kept across the moment an untracked (fail-open) flow becomes
-  tracked.
 * Where a retransmission covers a record with no following record and does
   not end at N, only its CRC can be compared, so a forgery with the same
   CRC-32C passes (``test_retrans.ForgedCrcTest`` shows it).

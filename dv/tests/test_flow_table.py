@@ -133,7 +133,7 @@ class FailClosedTest(TableTest):
 
 @pyuvm.test()
 class FailOpenOrderTest(TableTest):
-    """Packet A of flow F is untracked and waits behind a long untracked packet of its
+    """Packet A of flow F is untracked and waits behind untracked work of its
     pseudo-direction; a way frees and packet B of F installs and finds an idle engine.
     B must not leave before A."""
 
@@ -151,30 +151,32 @@ class FailOpenOrderTest(TableTest):
         await self.send([(connection.syn(), 0) for connection in syn_only])
         await self.drain()
 
-        # A waits behind a jumbo untracked packet of the same bucket
-        long_packet = (slow.data(0, text(9000)), 0)
-        first_syn = (flow.build(0, "S", options=[("MSS", 1460), ("WScale", 7)]), 0)
-        await self.send([long_packet, first_syn])
-        self.expect(long_packet, "forward", kind="restart")
-        self.expect(first_syn, "forward", kind="restart")
+        # A is long itself and queued behind a jumbo of its bucket, both untracked
+        jumbo = (slow.data(0, text(9000)), 0)
+        first = (flow.data(0, text(4000)), 0)
+        await self.send([jumbo, first])
+        self.expect(jumbo, "forward", kind="restart")
+        self.expect(first, "forward", kind="restart")
 
-        # established flows of the set push both SYN-only ways out to DRAM
+        # established flows of the set push both SYN-only ways out to DRAM, then B picks up
         await self.open_flows(others, drain=False)
         await self.idle(400)
-        second_syn = (flow.syn(), 0)
-        await self.send([second_syn])
-        outcome = self.expect(second_syn, "forward")
-        if not outcome.tracked:
-            raise TestFailure("model did not install the flow on the second SYN")
-        sent = bench.cycle
+        second = (flow.data(0, b"short"), 0)
+        await self.send([second])
+        if not self.outcome_of(second).tracked:
+            raise TestFailure("model did not install the flow at B")
         await self.drain()
+
         leave = {frame: cycle for frame, tdest, tuser, cycle in self.env.scoreboard.egress_frames}
-        if leave.get(second_syn[0], 0) < leave.get(first_syn[0], 1 << 40):
-            raise TestFailure("the tracked SYN left before the untracked one")
-        self.logger.info(f"untracked SYN left at {leave.get(first_syn[0])}, tracked SYN sent at "
-                         f"{sent}, left at {leave.get(second_syn[0])}")
-        await self.send([(flow.synack(), 1), (flow.ack(0), 0)] + talk(flow, [b"GET /ad"])
-                        + talk(established[0], [b"still here"]))
+        sent_at = {item.frame: item.sent_cycle for item in self.env.scoreboard.outcomes}
+        self.logger.info(f"jumbo in {sent_at.get(jumbo[0])} out {leave.get(jumbo[0])}, "
+                         f"A in {sent_at.get(first[0])} out {leave.get(first[0])}, "
+                         f"B in {sent_at.get(second[0])} out {leave.get(second[0])}")
+        if leave.get(first[0], 0) < (sent_at.get(second[0]) or 0):
+            raise TestFailure("A left before B was sent, so the race was not built")
+        if leave.get(second[0], 0) < leave.get(first[0], 1 << 40):
+            raise TestFailure("B left before A")
+        await self.send(talk(flow, [b"GET /ad"]) + talk(established[0], [b"still here"]))
 
 
 # FLOW-TABLE ERROR RESPONSES
