@@ -40,6 +40,10 @@ Verification gaps
   does not have, which simulation and synthesis both discard.
 * ``test_flow.SignatureMiddleLastTest`` fails in both builds because the
   out-of-order table is not built (listed in ``dv/tests/known_failures.txt``).
+* The tests of held segments (``test_ooo``, ``test_flow.RstOneByteOffTest``,
+  ``test_retrans.SequenceWrapTest``), of flow-table error responses and of the
+  aging sweep (``test_flow_table``) fail in both builds because those parts
+  are not built (listed in ``dv/tests/known_failures.txt``).
 * The model does not predict the hit and miss counters, and the testbench
   does not compare counter 59 (RSTs), which the RST model is to predict.
 * Random traffic sends its reconnections only once every packet of the old

@@ -105,12 +105,15 @@ class FailOpenTest(TableTest):
         tracked, extra = flows[:4], flows[4]
         await self.open_flows(tracked)
         traffic = extra.handshake() + talk(extra, [b"split at", b"tack", b"whole attack"])
+
+        # a pure ACK behind a long segment of the same untracked direction stays behind it
+        traffic += [(extra.data(0, text(3000)), 0), (extra.ack(0), 0)]
         for connection in tracked:
             traffic += talk(connection, [b"xxat", b"tackyy"])
         await self.send(traffic)
         kinds = [item.outcome.kind for item in self.env.scoreboard.outcomes[-len(traffic):]]
-        if kinds.count("restart") != 9:
-            raise TestFailure(f"model classes {kinds.count('restart')} packets untracked, expected 9")
+        if kinds.count("restart") != 11:
+            raise TestFailure(f"model classes {kinds.count('restart')} packets untracked, expected 11")
 
 
 @pyuvm.test()
