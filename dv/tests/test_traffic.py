@@ -57,17 +57,20 @@ class Traffic:
         steps = [lambda: [(connection.syn(), connection.port_of(0))],
                  lambda: [(connection.synack(), connection.port_of(1))],
                  lambda: [(connection.ack(0), connection.port_of(0))]]
-        kill_at = rng.randrange(segments) if kill and rng.random() < self.reset_share else None
+        # draw only for shares in use, so traffic without them keeps its seeds
+        kill_at = None
+        if kill and self.reset_share and rng.random() < self.reset_share:
+            kill_at = rng.randrange(segments)
         for index in range(segments):
             end = 0 if rng.random() < 0.7 else 1
             steps.append(lambda end=end, index=index: self.segment(connection, end, index == kill_at))
-        if rng.random() < self.rst_share:
+        if self.rst_share and rng.random() < self.rst_share:
             steps.append(lambda: [(connection.rst(0), connection.port_of(0))])
         else:
             steps.append(lambda: [(connection.fin(0), connection.port_of(0))])
             steps.append(lambda: [(connection.fin(1), connection.port_of(1))])
             steps.append(lambda: [(connection.ack(0), connection.port_of(0))])
-        if rng.random() < self.reconnect_share:
+        if self.reconnect_share and rng.random() < self.reconnect_share:
             self.closed.append(connection)
         return steps
 
