@@ -201,7 +201,8 @@ class BucketReadErrorTest(TableTest):
         bench.dram.fail_next("read", BUCKET_BASE, RECORD_BASE)
         model.flow_table_error(responses=1, beats=2)
         traffic = talk(cached[0], [b"before"]) + newcomer.handshake()
-        traffic += talk(cached[1], [b"xxat"]) + talk(newcomer, [b"an attack"]) + talk(cached[1], [b"tack"])
+        traffic += talk(cached[1], [b"xxat"]) + talk(newcomer, [b"split at", b"tack"])
+        traffic += talk(cached[1], [b"tack"])
         await self.send(traffic)
         await self.drain()
         if not bench.dram.failures:
