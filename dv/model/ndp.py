@@ -53,6 +53,30 @@ def toeplitz(hash_key, data):
     return result
 
 
+_TOEPLITZ_TABLES = {}
+
+
+def toeplitz_fast(hash_key, data):
+    """The same hash by a table of each byte position and value, built once per key."""
+    table = _TOEPLITZ_TABLES.get((hash_key, len(data)))
+    if table is None:
+        table = [[toeplitz_byte(hash_key, position, value) for value in range(256)]
+                 for position in range(len(data))]
+        _TOEPLITZ_TABLES[(hash_key, len(data))] = table
+    result = 0
+    for position, value in enumerate(data):
+        result ^= table[position][value]
+    return result
+
+
+def toeplitz_byte(hash_key, position, value):
+    result = 0
+    for bit in range(8):
+        if value >> (7 - bit) & 1:
+            result ^= hash_key >> (320 - 32 - (8 * position + bit)) & MASK32
+    return result
+
+
 def key_bytes(key):
     addr_lo, addr_hi, port_lo, port_hi = key
     return (addr_lo.to_bytes(16, "big") + addr_hi.to_bytes(16, "big")
@@ -384,7 +408,7 @@ class Model:
         return settled
 
     def bucket_of(self, key):
-        value = toeplitz(self.config.hash_key, key_bytes(key))
+        value = toeplitz_fast(self.config.hash_key, key_bytes(key))
         return value & ((1 << self.config.bucket_log2) - 1)
 
     # one frame, in ingress order

@@ -1,3 +1,4 @@
+import ipaddress
 import random
 
 from scapy.layers.inet import IP, TCP, UDP
@@ -139,6 +140,14 @@ def bucket_of(model, connection):
     return model.bucket_of(key_of(connection))
 
 
+def v4_key(client, server, client_port, server_port):
+    """Canonical key of an IPv4 connection, as the parser builds it."""
+    ends = sorted(((0xFFFF << 32 | int(ipaddress.IPv4Address(address)), port)
+                   for address, port in ((client, client_port), (server, server_port))),
+                  key=lambda end: end[0] << 16 | end[1])
+    return (ends[0][0], ends[1][0], ends[0][1], ends[1][1])
+
+
 def aimed(model, count, accept, rng, net=40, server_port=80, limit=200000):
     """count connections whose buckets accept(bucket, buckets chosen so far) takes.
 
@@ -146,16 +155,16 @@ def aimed(model, count, accept, rng, net=40, server_port=80, limit=200000):
     or one cache set, or spread flows over distinct sets.
     """
     chosen, buckets = [], []
+    server = f"10.{net + 8}.0.1"
     for _ in range(limit):
         if len(chosen) == count:
             return chosen
         index = rng.getrandbits(20)
         client = f"10.{net + (index >> 16 & 0x7)}.{index >> 8 & 0xFF}.{index & 0xFF}"
-        connection = Connection(client, f"10.{net + 8}.0.1", rng.randrange(1024, 65535),
-                                server_port, rng=rng)
-        bucket = bucket_of(model, connection)
+        client_port = rng.randrange(1024, 65535)
+        bucket = model.bucket_of(v4_key(client, server, client_port, server_port))
         if accept(bucket, buckets):
-            chosen.append(connection)
+            chosen.append(Connection(client, server, client_port, server_port, rng=rng))
             buckets.append(bucket)
     raise ValueError(f"only {len(chosen)} of {count} aimed flows found")
 
