@@ -100,9 +100,10 @@ Top-level tests
        refused with ``TABLE_FULL`` (to the host by its class bit), while the
        bucket's flows stay tracked
    * - ``test_flow_table.FailOpenOrderTest``
-     - a fail-open packet waits behind a jumbo untracked packet, a SYN-only
-       way leaves the cache and the flow's next SYN installs; the tracked
-       SYN does not leave before the untracked one (L5)
+     - an untracked 4,000-byte segment of a flow waits behind a jumbo of its
+       bucket, a SYN-only way of the bucket leaves the cache and the flow's
+       next segment is picked up into it; the tracked segment does not
+       leave before the untracked one (L5)
    * - ``test_flow_table.BucketReadErrorTest``
      - SLVERR on a bucket read in mid-traffic: counter 56, ``STATUS`` and
        ``INT_STATUS`` bit 4, every later miss untracked, cached flows go on,
