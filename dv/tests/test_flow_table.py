@@ -234,7 +234,7 @@ class RecordReadErrorTest(TableTest):
     async def body(self):
         bench = self.bench
         model = bench.model
-        flows = aimed(model, 10, one_set(CACHE_SETS, per_bucket=2), random.Random(55), net=64)
+        flows = aimed(model, 10, one_set(CACHE_SETS, per_bucket=3), random.Random(55), net=64)
         victim, pushers = flows[0], flows[1:]
         victim_set = bucket_of(model, victim) % CACHE_SETS
         elsewhere, late = aimed(model, 2, lambda b, chosen: b % CACHE_SETS != victim_set,
