@@ -58,6 +58,18 @@ Verification gaps
 * The model does not predict the hit and miss counters, and random traffic
   avoids reset rules and reconnections, whose outcome depends on timing
   across directions (both have directed tests).
+* The tests of held segments (``test_ooo``, ``test_flow.RstOneByteOffTest``,
+  ``test_retrans.SequenceWrapTest``), of flow-table error responses and of the
+  aging sweep (``test_flow_table``) fail in both builds because those parts
+  are not built (listed in ``dv/tests/known_failures.txt``).
+* The model does not predict the hit and miss counters, and the testbench
+  does not compare counter 59 (RSTs), which the RST model is to predict.
+* Random traffic sends its reconnections only once every packet of the old
+  connection has left, so a reconnecting SYN that meets the old connection's
+  pins (and is ``CLOSED``) is shown by directed tests only.
+* After a reset verdict in random traffic the scoreboard accepts
+  ``CLOSED`` for any later packet of the flow, without checking that once
+  one packet met the closed flow every later one does.
 
 Timing
 ------
