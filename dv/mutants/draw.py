@@ -28,6 +28,17 @@ OPERATORS = [
 
 CONTROL = re.compile(r"\b(if|case|valid|ready|state|busy|full|empty|grant|last|start|done)\b")
 
+# EXCLUSIONS
+# Seven of the first draw's fifteen control rows invert a reset condition,
+# which every test kills in its first cycles, so later draws leave such lines
+# out of the pool (--no-reset) to test the control logic proper.
+RESET_CONDITION = re.compile(r"\bif\s*\(.*\brst_n\b")
+
+# DRAWS
+# Each draw as it was made. A rerun would append further rows, so each runs once.
+#   first:  --count 30 --seed ndp
+#   second: --count 7 --kind control --seed ndp-second --no-reset
+
 # The test run against each unit's faults: its own unit testbench where it
 # has one, else the top-level module that exercises it most.
 DEFAULT_TEST = {
@@ -49,7 +60,7 @@ def applicable(code):
     return None
 
 
-def candidate_lines(unit):
+def candidate_lines(unit, no_reset=False):
     found = []
     for path in sorted((ROOT / "rtl" / unit).glob("*.sv")):
         for number, text in enumerate(path.read_text().splitlines(), start=1):
@@ -57,6 +68,8 @@ def candidate_lines(unit):
             if not code.strip() or code.strip().startswith(("module", "import", "input", "output", "parameter", "localparam", "logic", "typedef", "`")):
                 continue
             if "assert" in code or "$" in code:
+                continue
+            if no_reset and RESET_CONDITION.search(code):
                 continue
             if applicable(code):
                 kind = "control" if CONTROL.search(code) else "data"
@@ -80,23 +93,32 @@ def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--count", type=int, default=30)
     parser.add_argument("--seed", default="ndp")
+    parser.add_argument("--kind", choices=("both", "control", "data"), default="both",
+                        help="draw only control or only data lines")
+    parser.add_argument("--no-reset", action="store_true",
+                        help="leave reset conditions out of the pool")
     args = parser.parse_args()
 
-    rows = []
+    rows, notes = [], []
     if TABLE.exists():
-        with TABLE.open() as handle:
-            rows = list(csv.DictReader(handle))
+        lines = TABLE.read_text().splitlines()
+        notes = [line for line in lines if line.startswith("#")]
+        rows = list(csv.DictReader(line for line in lines if not line.startswith("#")))
     taken = {(row["file"], row["line"]) for row in rows}
 
     pools = {"control": [], "data": []}
     for unit in UNITS:
-        for item in candidate_lines(unit):
+        for item in candidate_lines(unit, args.no_reset):
             if (item[0], str(item[1])) not in taken:
                 pools[item[2]].append((unit,) + item)
     wanted = {"control": args.count // 2, "data": args.count - args.count // 2}
+    if args.kind != "both":
+        wanted = {kind: args.count if kind == args.kind else 0 for kind in wanted}
 
     next_id = len(rows)
     for kind, pool in pools.items():
+        if not wanted[kind]:
+            continue
         # spread the draw across units: round robin over the shuffled pool
         by_unit = {}
         for item in shuffled(pool, f"{args.seed}-{kind}"):
@@ -114,6 +136,7 @@ def main():
             next_id += 1
 
     with TABLE.open("w", newline="") as handle:
+        handle.write("".join(note + "\n" for note in notes))
         writer = csv.DictWriter(handle, fieldnames=FIELDS)
         writer.writeheader()
         writer.writerows(rows)
