@@ -5,18 +5,44 @@ BUILD_DIR := build
 PYTHON    ?= python3
 VERILATOR ?= verilator
 SLANG     ?= slang
+JOBS      ?= $(shell nproc 2>/dev/null || echo 2)
 
 include tools/tools.mk
 
-.PHONY: all ci lint test elab synth model mutants clean
+.PHONY: all ci ci-targets lint test elab synth model mutants imix clean
 
 all: ci
 
-ci: lint test elab mutants
+# CONTINUOUS INTEGRATION
+# The four targets run at once and share JOBS cores through the make
+# jobserver. Each one's output is printed when it ends (-O), -k lets every
+# target finish, and the summary gives each one's status and wall time.
+ci:
+	@rm -rf $(BUILD_DIR)/ci
+	@mkdir -p $(BUILD_DIR)/ci
+	@start=$$(date +%s); \
+	$(MAKE) --no-print-directory -k -O -j$(JOBS) ci-targets; status=$$?; \
+	echo "---- ci summary ($(JOBS) cores)"; \
+	for target in lint test elab mutants; do \
+	  if [ -f $(BUILD_DIR)/ci/$$target ]; then cat $(BUILD_DIR)/ci/$$target; \
+	  else echo "$$target: did not finish"; status=1; fi; \
+	done; \
+	echo "ci: $$(( $$(date +%s) - start )) s"; \
+	exit $$status
+
+ci-targets: lint test elab mutants
+
+# timed(name, command): runs the command, records its status and wall time
+timed = start=$$(date +%s); $(2); status=$$?; \
+  if [ $$status -eq 0 ]; then result=ok; else result="FAILED ($$status)"; fi; \
+  mkdir -p $(BUILD_DIR)/ci; \
+  echo "$(1): $$result, $$(( $$(date +%s) - start )) s" | tee $(BUILD_DIR)/ci/$(1); \
+  exit $$status
 
 # LINT
 # Verilator -Wall and slang on each shipped build, design and checkers.
-lint: $(addprefix lint-,$(BUILDS))
+lint:
+	@$(call timed,lint,$(MAKE) --no-print-directory -k $(addprefix lint-,$(BUILDS)))
 
 lint-%:
 	$(VERILATOR) --lint-only -Wall --assert --top-module ndp_top -f rtl/$*.f -f rtl/chk.f
@@ -24,10 +50,11 @@ lint-%:
 
 # TESTS
 test:
-	$(PYTHON) dv/run.py --all
+	+@$(call timed,test,$(PYTHON) dv/run.py --all --timeout 1800)
 
 # SYNTHESIS ELABORATION
-elab: $(addprefix elab-,$(BUILDS))
+elab:
+	@$(call timed,elab,$(MAKE) --no-print-directory -k $(addprefix elab-,$(BUILDS)))
 
 elab-%:
 	@mkdir -p $(BUILD_DIR)/elab-$*
@@ -36,6 +63,16 @@ elab-%:
 	else \
 	  cat $(BUILD_DIR)/elab-$*/elab.log; echo "elab $*: FAILED"; exit 1; \
 	fi
+
+# MUTANTS
+mutants:
+	+@$(call timed,mutants,$(PYTHON) dv/mutants/run_mutants.py)
+
+# LOAD TARGETS (outside CI)
+# The IMIX line-rate runs of both builds, each over 200,000 cycles.
+imix:
+	+@$(call timed,imix,$(PYTHON) dv/run.py --build large --test test_load.ImixTargetTest \
+	  && $(PYTHON) dv/run.py --build small --test test_load.ImixTargetTest)
 
 # SYNTHESIS (outside CI)
 # Large build with RAM macros at 400 MHz; reports under build/synth/.
@@ -47,10 +84,6 @@ synth:
 # PROTOCOL MODELS (outside CI)
 model:
 	bash dv/model/murphi/run.sh
-
-# MUTANTS
-mutants:
-	$(PYTHON) dv/mutants/run_mutants.py
 
 clean:
 	rm -rf $(BUILD_DIR)

@@ -1,9 +1,15 @@
 #!/usr/bin/env python3
 import argparse
+import heapq
+import json
 import os
 import re
 import pathlib
+import signal
+import subprocess
 import sys
+import threading
+import time
 import xml.etree.ElementTree as ElementTree
 
 ROOT = pathlib.Path(__file__).resolve().parents[1]
@@ -11,6 +17,13 @@ DV = ROOT / "dv"
 TESTS = DV / "tests"
 UNITS = DV / "unit"
 KNOWN_FAILURES = TESTS / "known_failures.txt"
+TIMES = ROOT / "build" / "test_times.json"
+
+# figures a test logs that the summary repeats
+FIGURES = re.compile(r"(?:latency: \d+ cycles|engine load: .*|queue depth: .*|imix: .*)")
+
+# A build runs make with this many compile jobs and holds as many slots.
+BUILD_SLOTS = 2
 
 
 def read_filelist(path, seen=None, defines=None):
@@ -69,28 +82,15 @@ def parse_results(path, module):
     results = []
     if not path.exists():
         return results
-    for case in ElementTree.parse(path).iter("testcase"):
+    try:
+        cases = list(ElementTree.parse(path).iter("testcase"))
+    except ElementTree.ParseError:
+        return results
+    for case in cases:
         name = case.get("name")
         failed = case.find("failure") is not None or case.find("error") is not None
         results.append((f"{module}.{name}", not failed))
     return results
-
-
-def build(runner, name, build_kind, sources, includes, top, build_dir, extra_defines=None):
-    defines = {"NDP_SMALL": 1} if build_kind == "small" else {}
-    defines.update(extra_defines or {})
-    arguments = ["--assert", "-Wno-fatal", "-Wno-lint", "-Wno-style", "--x-assign", "unique",
-                 "--x-initial", "unique", "-CFLAGS", "-O1"]
-    try:
-        runner.build(sources=[str(source) for source in sources],
-                     includes=[str(folder) for folder in includes], defines=defines,
-                     hdl_toplevel=top, build_args=arguments, build_dir=str(build_dir),
-                     timescale=("1ns", "1ps"), always=False,
-                     log_file=str(build_dir / "build.log"))
-    except Exception as error:
-        print(f"BUILD FAILED: {name} {build_kind}: {error}")
-        return False
-    return True
 
 
 def discover(module, python_path):
@@ -103,39 +103,7 @@ def discover(module, python_path):
     return []
 
 
-def run_modules(runner, modules, top, build_kind, build_dir, test_dir, testcases, seed, python_path):
-    results = []
-    for folder in reversed(python_path):
-        if folder not in sys.path:
-            sys.path.insert(0, folder)
-    os.environ["PYTHONPATH"] = os.pathsep.join(python_path + [os.environ.get("PYTHONPATH", "")])
-    environment = {"NDP_BUILD": build_kind, "COCOTB_REDUCED_LOG_FMT": "1"}
-    # one simulator process a test, so an assertion that stops the simulation costs one test
-    for module in modules:
-        names = testcases.get(module) or discover(module, python_path) or [None]
-        for name in names:
-            label = f"{module}.{name}" if name else module
-            results_xml = test_dir / f"results-{label}.xml"
-            if results_xml.exists():
-                results_xml.unlink()
-            try:
-                runner.test(test_module=module, hdl_toplevel=top, build_dir=str(build_dir),
-                            test_dir=str(test_dir), results_xml=str(results_xml),
-                            testcase=[name] if name else None, seed=seed, extra_env=environment,
-                            plusargs=[f"+verilator+seed+{seed}", "+verilator+rand+reset+2"],
-                            log_file=str(test_dir / f"{label}.log"))
-            except Exception as error:
-                print(f"{label}: simulator run failed: {error}")
-            log = test_dir / f"{label}.log"
-            if log.exists():
-                for figure in re.findall(r"latency: \d+ cycles", log.read_text(errors="replace")):
-                    print(f"{build_kind}:{label} {figure}")
-            found = parse_results(results_xml, module)
-            results += found or [(label, False)]
-    return results
-
-
-def top_modules(selection):
+def select(selection, default_modules):
     modules, testcases = [], {}
     if selection:
         for entry in selection.split(","):
@@ -145,55 +113,296 @@ def top_modules(selection):
             if testcase:
                 testcases.setdefault(module, []).append(testcase)
     else:
-        modules = sorted(path.stem for path in TESTS.glob("test_*.py"))
+        modules = default_modules
     return modules, testcases
 
 
-def run_top(runner_factory, build_kind, selection, seed, filelist):
-    design = pathlib.Path(filelist) if filelist else ROOT / "rtl" / f"{build_kind}.f"
-    if not design.exists():
-        print(f"BUILD FAILED: {design.relative_to(ROOT)} does not exist yet")
-        return None
-    defines = {}
-    sources, includes = read_filelist(design, defines=defines)
+# MODELS
+
+class Model:
+    """One simulation model (the top level or a unit bench in one build) and its tests."""
+
+    def __init__(self, name, build_kind, listing, top, build_dir, python_path, modules,
+                 testcases, extra_listings=()):
+        self.name = name
+        self.build_kind = build_kind
+        self.listing = listing
+        self.extra_listings = extra_listings
+        self.top = top
+        self.build_dir = build_dir
+        self.python_path = python_path
+        self.modules = modules
+        self.testcases = testcases
+        self.quick = False
+
+    def tests(self):
+        out = []
+        for module in self.modules:
+            for name in self.testcases.get(module) or discover(module, self.python_path) or [None]:
+                out.append((module, name))
+        return out
+
+    def build(self, log):
+        if not self.listing.exists():
+            log(f"BUILD FAILED: {self.listing} does not exist")
+            return False
+        defines = {}
+        sources, includes = read_filelist(self.listing, defines=defines)
+        for extra in self.extra_listings:
+            more_sources, more_includes = read_filelist(extra, defines=defines)
+            sources += more_sources
+            includes += more_includes
+        if self.build_kind == "small":
+            defines["NDP_SMALL"] = 1
+        self.build_dir.mkdir(parents=True, exist_ok=True)
+        arguments = ["--assert", "-Wno-fatal", "-Wno-lint", "-Wno-style", "--x-assign", "unique",
+                     "--x-initial", "unique", "-CFLAGS", "-O0" if self.quick else "-O1"]
+        from cocotb_tools import runner as cocotb_runner
+        cocotb_runner.MAX_PARALLEL_BUILD_JOBS = BUILD_SLOTS
+        try:
+            cocotb_runner.get_runner("verilator").build(
+                sources=[str(source) for source in sources],
+                includes=[str(folder) for folder in includes], defines=defines,
+                hdl_toplevel=self.top, build_args=arguments, build_dir=str(self.build_dir),
+                timescale=("1ns", "1ps"), always=False, log_file=str(self.build_dir / "build.log"))
+        except BaseException as error:
+            log(f"BUILD FAILED: {self.name} {self.build_kind}: {error!r}")
+            return False
+        return True
+
+    def run_test(self, module, name, seed, timeout):
+        """Runs one test in its own process; returns (results, figures, note)."""
+        label = f"{module}.{name}" if name else module
+        results_xml = self.build_dir / f"results-{label}.xml"
+        log_file = self.build_dir / f"{label}.log"
+        for stale in (results_xml, log_file):
+            if stale.exists():
+                stale.unlink()
+        request = {"module": module, "name": name, "top": self.top, "build": self.build_kind,
+                   "build_dir": str(self.build_dir), "results": str(results_xml),
+                   "log": str(log_file), "seed": seed, "python_path": self.python_path}
+        note = ""
+        child = subprocess.Popen([sys.executable, str(pathlib.Path(__file__).resolve()), "--child",
+                                  json.dumps(request)], cwd=ROOT, stdout=subprocess.PIPE,
+                                 stderr=subprocess.STDOUT, start_new_session=True)
+        try:
+            output = child.communicate(timeout=timeout)[0]
+        except subprocess.TimeoutExpired:
+            os.killpg(child.pid, signal.SIGKILL)
+            output = child.communicate()[0]
+            note = f"TIMED OUT after {timeout} s"
+        if child.returncode and not note and not results_xml.exists():
+            note = f"simulator run failed: {output.decode(errors='replace').strip()[-400:]}"
+        figures = []
+        if log_file.exists():
+            figures = FIGURES.findall(log_file.read_text(errors="replace"))
+        found = [] if note.startswith("TIMED OUT") else parse_results(results_xml, module)
+        return found or [(label, False)], figures, note
+
+
+def child(request):
+    """Runs a single test of a built model; called by the parent in a fresh process."""
+    for folder in reversed(request["python_path"]):
+        if folder not in sys.path:
+            sys.path.insert(0, folder)
+    from cocotb_tools.runner import get_runner
+    seed = request["seed"]
+    environment = {"NDP_BUILD": request["build"], "COCOTB_REDUCED_LOG_FMT": "1"}
+    try:
+        get_runner("verilator").test(
+            test_module=request["module"], hdl_toplevel=request["top"],
+            hdl_toplevel_lang="verilog",
+            build_dir=request["build_dir"], test_dir=request["build_dir"],
+            results_xml=request["results"], testcase=[request["name"]] if request["name"] else None,
+            seed=seed, extra_env=environment,
+            plusargs=[f"+verilator+seed+{seed}", "+verilator+rand+reset+2"],
+            log_file=request["log"])
+    except SystemExit as error:
+        return int(error.code or 0)
+    return 0
+
+
+def top_model(build_kind, selection, filelist):
+    listing = pathlib.Path(filelist) if filelist else ROOT / "rtl" / f"{build_kind}.f"
     checkers = ROOT / "rtl" / "chk.f"
-    if checkers.exists() and not filelist:
-        more_sources, more_includes = read_filelist(checkers, defines=defines)
-        sources += more_sources
-        includes += more_includes
-    build_dir = ROOT / "build" / f"sim-{build_kind}"
-    build_dir.mkdir(parents=True, exist_ok=True)
-    runner = runner_factory()
-    if not build(runner, "ndp_top", build_kind, sources, includes, "ndp_top", build_dir, defines):
-        return None
-    modules, testcases = top_modules(selection)
-    return run_modules(runner, modules, "ndp_top", build_kind, build_dir, build_dir, testcases,
-                       seed, [str(DV), str(TESTS)])
+    extra = (checkers,) if checkers.exists() and not filelist else ()
+    modules, testcases = select(selection, sorted(path.stem for path in TESTS.glob("test_*.py")))
+    return Model("ndp_top", build_kind, listing, "ndp_top", ROOT / "build" / f"sim-{build_kind}",
+                 [str(DV), str(TESTS)], modules, testcases, extra)
 
 
-def run_unit(runner_factory, name, build_kind, seed, selection=None):
+def unit_model(name, build_kind, selection):
     """A unit folder holds files.f (design and wrapper, first line '// top: NAME') and test_*.py."""
     folder = UNITS / name
     listing = folder / "files.f"
-    if not listing.exists():
-        print(f"BUILD FAILED: {listing.relative_to(ROOT)} does not exist")
-        return None
     top = f"ndp_{name}"
-    first = listing.read_text().splitlines()[:1]
-    if first and first[0].startswith("// top:"):
-        top = first[0].split(":", 1)[1].strip()
-    defines = {}
-    sources, includes = read_filelist(listing, defines=defines)
-    build_dir = ROOT / "build" / f"sim-{name}-{build_kind}"
-    build_dir.mkdir(parents=True, exist_ok=True)
-    runner = runner_factory()
-    if not build(runner, name, build_kind, sources, includes, top, build_dir, defines):
-        return None
-    modules, testcases = top_modules(selection)
-    if not selection:
-        modules = sorted(path.stem for path in folder.glob("test_*.py"))
-    return run_modules(runner, modules, top, build_kind, build_dir, build_dir, testcases, seed,
-                       [str(DV), str(folder), str(UNITS)])
+    if listing.exists():
+        first = listing.read_text().splitlines()[:1]
+        if first and first[0].startswith("// top:"):
+            top = first[0].split(":", 1)[1].strip()
+    modules, testcases = select(selection, sorted(path.stem for path in folder.glob("test_*.py")))
+    return Model(name, build_kind, listing, top, ROOT / "build" / f"sim-{name}-{build_kind}",
+                 [str(DV), str(folder), str(UNITS)], modules, testcases)
+
+
+# SCHEDULER
+
+class Jobserver:
+    """Tokens of the make jobserver, so tests share the cores with the other make targets."""
+
+    def __init__(self):
+        self.read_fd = self.write_fd = None
+        for flag in os.environ.get("MAKEFLAGS", "").split():
+            if flag.startswith(("--jobserver-auth=", "--jobserver-fds=")):
+                value = flag.split("=", 1)[1]
+                try:
+                    if value.startswith("fifo:"):
+                        self.read_fd = self.write_fd = os.open(value[5:], os.O_RDWR)
+                    else:
+                        self.read_fd, self.write_fd = (int(fd) for fd in value.split(","))
+                        os.fstat(self.read_fd)
+                        os.fstat(self.write_fd)
+                except (OSError, ValueError):
+                    self.read_fd = self.write_fd = None
+
+    def __bool__(self):
+        return self.read_fd is not None
+
+    def acquire(self):
+        while True:
+            try:
+                token = os.read(self.read_fd, 1)
+            except InterruptedError:
+                continue
+            if token:
+                return token
+
+    def release(self, token):
+        os.write(self.write_fd, token)
+
+
+class Scheduler:
+    """Starts jobs by priority while their slots are free; a build holds BUILD_SLOTS.
+
+    Under make, every slot past the one make gave this process is a jobserver
+    token, returned as soon as it is idle.
+    """
+
+    def __init__(self, total, implicit=True):
+        self.total = total
+        self.jobserver = Jobserver()
+        self.tokens = []
+        self.own = (1 if implicit else 0) if self.jobserver else total
+        self.used = 0
+        self.waiting = []
+        self.running = 0
+        self.order = 0
+        self.condition = threading.Condition()
+
+    def held(self):
+        return self.own + len(self.tokens)
+
+    def submit(self, priority, slots, function, *arguments):
+        with self.condition:
+            self.order += 1
+            heapq.heappush(self.waiting, (priority, self.order, min(slots, self.total), function,
+                                          arguments))
+            self.condition.notify_all()
+
+    def _run(self, slots, function, arguments):
+        try:
+            function(*arguments)
+        finally:
+            with self.condition:
+                self.used -= slots
+                self.running -= 1
+                while self.tokens and self.held() > self.used:
+                    self.jobserver.release(self.tokens.pop())
+                self.condition.notify_all()
+
+    def wait(self):
+        with self.condition:
+            while self.waiting or self.running:
+                slots = self.waiting[0][2] if self.waiting else 0
+                if self.waiting and slots <= self.held() - self.used:
+                    _, _, slots, function, arguments = heapq.heappop(self.waiting)
+                    self.used += slots
+                    self.running += 1
+                    threading.Thread(target=self._run, args=(slots, function, arguments),
+                                     daemon=True).start()
+                elif self.waiting and self.jobserver and self.held() < self.total:
+                    self.condition.release()
+                    try:
+                        token = self.jobserver.acquire()
+                    finally:
+                        self.condition.acquire()
+                    self.tokens.append(token)
+                else:
+                    self.condition.wait()
+            while self.tokens:
+                self.jobserver.release(self.tokens.pop())
+
+
+def run_all(models, jobs, seed, timeout, implicit=True):
+    scheduler = Scheduler(jobs, implicit)
+    lock = threading.Lock()
+    results, figures, build_failed = [], [], []
+    try:
+        durations = json.loads(TIMES.read_text()) if TIMES.exists() else {}
+    except ValueError:
+        durations = {}
+    started = time.monotonic()
+
+    def log(text):
+        with lock:
+            print(text, flush=True)
+
+    def test_job(model, module, name):
+        label = f"{module}.{name}" if name else module
+        key = f"{model.build_kind}:{label}"
+        begin = time.monotonic()
+        try:
+            found, seen, note = model.run_test(module, name, seed, timeout)
+        except Exception as error:
+            found, seen, note = [(label, False)], [], f"runner error: {error!r}"
+        spent = time.monotonic() - begin
+        with lock:
+            durations[key] = round(spent, 1)
+            results.extend((f"{model.build_kind}:{test}", passed) for test, passed in found)
+            figures.extend(f"{model.build_kind}:{label} {figure}" for figure in seen)
+        state = "pass" if all(passed for _, passed in found) else "FAIL"
+        log(f"[{time.monotonic() - started:5.0f} s] {state} {key} ({spent:.0f} s)"
+            + (f" {note}" if note else ""))
+
+    def build_job(model):
+        begin = time.monotonic()
+        try:
+            built = model.build(log)
+        except Exception as error:
+            log(f"BUILD FAILED: {model.name} {model.build_kind}: {error!r}")
+            built = False
+        if not built:
+            with lock:
+                build_failed.append(model)
+            return
+        log(f"[{time.monotonic() - started:5.0f} s] built {model.name} {model.build_kind} "
+            f"({time.monotonic() - begin:.0f} s)")
+
+        # longest first, by the times of the last run
+        for module, name in model.tests():
+            label = f"{module}.{name}" if name else module
+            expected = durations.get(f"{model.build_kind}:{label}", 1000)
+            scheduler.submit(-expected, 1, test_job, model, module, name)
+
+    # builds first, large before small
+    for index, model in enumerate(models):
+        scheduler.submit(float("-inf") if index == 0 else -1e9 + index, BUILD_SLOTS, build_job,
+                         model)
+    scheduler.wait()
+
+    TIMES.parent.mkdir(parents=True, exist_ok=True)
+    TIMES.write_text(json.dumps(durations, indent=1, sort_keys=True))
+    return results, figures, bool(build_failed)
 
 
 def main():
@@ -204,42 +413,46 @@ def main():
     parser.add_argument("--all", action="store_true", help="both builds, top-level tests and units")
     parser.add_argument("--seed", type=int, default=1)
     parser.add_argument("--filelist", help="design file list in place of rtl/<build>.f")
+    parser.add_argument("--jobs", "-j", type=int, default=int(os.environ.get("NDP_JOBS", 0)),
+                        help="processes at once (default: the core count)")
+    parser.add_argument("--timeout", type=float, default=None,
+                        help="wall-clock seconds a test may run before it fails")
+    parser.add_argument("--quick", action="store_true",
+                        help="build the model without C++ optimization")
+    parser.add_argument("--no-own-slot", action="store_true",
+                        help="under make, take every slot from the jobserver")
+    parser.add_argument("--child", help=argparse.SUPPRESS)
     args = parser.parse_args()
+    if args.child:
+        return child(json.loads(args.child))
+    jobs = args.jobs or os.cpu_count() or 1
 
-    from cocotb_tools.runner import get_runner
-
-    def runner_factory():
-        return get_runner("verilator")
-
-    runs = []
+    models = []
     if args.all:
         for build_kind in ("large", "small"):
-            runs.append(("top", build_kind, None))
+            models.append(top_model(build_kind, None, None))
             for unit in sorted(path.name for path in UNITS.glob("*") if (path / "files.f").exists()):
-                runs.append(("unit", build_kind, unit))
+                models.append(unit_model(unit, build_kind, None))
     elif args.unit:
-        runs.append(("unit", args.build, args.unit))
+        models.append(unit_model(args.unit, args.build, args.test))
     else:
-        runs.append(("top", args.build, None))
+        models.append(top_model(args.build, args.test, args.filelist))
 
-    results = []
-    build_failed = False
-    for scope, build_kind, unit in runs:
-        if scope == "top":
-            outcome = run_top(runner_factory, build_kind, args.test, args.seed, args.filelist)
-        else:
-            outcome = run_unit(runner_factory, unit, build_kind, args.seed,
-                               None if args.all else args.test)
-        if outcome is None:
-            build_failed = True
-            continue
-        results += [(f"{build_kind}:{name}", passed) for name, passed in outcome]
+    # Unoptimized C++ builds in less than half the time and runs about half as
+    # fast, which suits a model that runs one short test.
+    for model in models:
+        model.quick = args.quick
+
+    results, figures, build_failed = run_all(models, jobs, args.seed, args.timeout,
+                                                  not args.no_own_slot)
 
     known = known_failures()
+    for figure in figures:
+        print(figure)
     passed = sum(1 for _, ok in results if ok)
     failed = len(results) - passed
     unexpected = []
-    for name, ok in results:
+    for name, ok in sorted(results):
         short = name.split(":", 1)[1]
         status = "PASS" if ok else ("FAIL (known: " + known[short] + ")" if short in known else "FAIL")
         print(f"{status:6} {name}")

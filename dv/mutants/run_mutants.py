@@ -6,11 +6,21 @@ import pathlib
 import shutil
 import subprocess
 import sys
+import time
 
 ROOT = pathlib.Path(__file__).resolve().parents[2]
 TABLE = ROOT / "dv" / "mutants" / "table.csv"
 CI_UNITS = ROOT / "dv" / "mutants" / "ci_units.txt"
 WORK = ROOT / "build" / "mutants"
+MAX_WAIVED = 2
+
+# wall-clock limit of one mutant's build and test together
+TIMEOUT = 1200
+
+
+def read_table():
+    lines = TABLE.read_text().splitlines()
+    return list(csv.DictReader(line for line in lines if not line.startswith("#")))
 
 
 def ci_units():
@@ -22,17 +32,36 @@ def ci_units():
     return units
 
 
-def test_command(test):
-    # unit:NAME[:MODULE.TEST] or top:MODULE[.TEST]
+def test_command(test, jobs, timeout):
+    # unit:NAME[:MODULE.TEST] or top:MODULE[.TEST], always on the small build
     scope, _, rest = test.partition(":")
+    command = [sys.executable, "dv/run.py", "--build", "small", "--quick", "--jobs", str(jobs),
+               "--timeout", str(timeout)]
     if scope == "unit":
         name, _, selection = rest.partition(":")
-        command = [sys.executable, "dv/run.py", "--unit", name, "--build", "small"]
-        return command + (["--test", selection] if selection else [])
-    return [sys.executable, "dv/run.py", "--build", "small", "--test", rest]
+        return command + ["--unit", name] + (["--test", selection] if selection else [])
+    if scope == "top":
+        return command + ["--test", rest]
+    raise ValueError(f"test column '{test}' is neither unit: nor top:")
 
 
-def run_one(row):
+def apply(row, copy):
+    """Writes the fault into the copy at the line nearest the hint that holds the old text."""
+    path = copy / row["file"]
+    if not path.exists():
+        return f"file {row['file']} gone"
+    lines = path.read_text().splitlines(keepends=True)
+    hint = int(row["line"]) - 1
+    places = [index for index, text in enumerate(lines) if text.split("//")[0].strip() == row["old"]]
+    if not places:
+        return f"line gone: '{row['old']}' is no longer in {row['file']}"
+    index = min(places, key=lambda place: abs(place - hint))
+    lines[index] = lines[index].replace(row["old"], row["new"], 1)
+    path.write_text("".join(lines))
+    return None
+
+
+def run_one(row, jobs, timeout):
     copy = WORK / row["id"]
     if copy.exists():
         shutil.rmtree(copy)
@@ -40,61 +69,94 @@ def run_one(row):
     for folder in ("rtl", "dv"):
         shutil.copytree(ROOT / folder, copy / folder, ignore=shutil.ignore_patterns("__pycache__"))
 
-    # APPLY THE FAULT
-    path = copy / row["file"]
-    # the nearest line that still holds the drawn text
-    lines = path.read_text().splitlines(keepends=True)
-    drawn = int(row["line"]) - 1
-    places = [i for i, text in enumerate(lines) if text.strip() == row["old"]]
-    if not places:
-        return "line gone"
-    index = min(places, key=lambda i: abs(i - drawn))
-    lines[index] = lines[index].replace(row["old"], row["new"], 1)
-    path.write_text("".join(lines))
+    problem = apply(row, copy)
+    if problem:
+        return "LINE GONE", problem
 
-    result = subprocess.run(test_command(row["test"]), cwd=copy, capture_output=True, text=True)
-    log = copy / "run.log"
-    log.write_text(result.stdout + result.stderr)
-    if "BUILD FAILED" in result.stdout:
-        return "build error"
-    return "killed" if result.returncode != 0 else "survived"
+    begin = time.monotonic()
+    try:
+        result = subprocess.run(test_command(row["test"], jobs, timeout), cwd=copy,
+                                capture_output=True, text=True, timeout=timeout + 600)
+        output = result.stdout + result.stderr
+        code = result.returncode
+    except subprocess.TimeoutExpired as expired:
+        output = str(expired.stdout or "") + str(expired.stderr or "")
+        code = None
+    (copy / "run.log").write_text(output)
+    spent = f"{time.monotonic() - begin:.0f} s"
+
+    # a build error or a time-out is no kill
+    if code is None or "TIMED OUT" in output:
+        return "TIME-OUT", f"wall-clock limit reached after {spent}, see {copy.name}/run.log"
+    if "BUILD FAILED" in output:
+        return "BUILD ERROR", f"see {copy.name}/run.log"
+    lines = output.splitlines()
+    summary = [line for line in lines if line.endswith(" failed") and " passed, " in line]
+    if not summary:
+        return "NO RESULT", f"the test runner printed no summary, see {copy.name}/run.log"
+    if summary[-1].startswith("0 passed, 0 failed"):
+        return "NO RESULT", f"no test ran, see {copy.name}/run.log"
+    if code != 0:
+        failing = [line.split()[-1] for line in lines if line.startswith("FAIL")]
+        return "killed", f"by {', '.join(failing)} ({spent})"
+    return "SURVIVED", f"({spent})"
 
 
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--all", action="store_true", help="every row, not only the CI units")
+    parser.add_argument("--rows", help="only these ids, comma separated")
+    parser.add_argument("--jobs", "-j", type=int, default=int(os.environ.get("NDP_JOBS", 0)),
+                        help="cores to use (default: the core count)")
+    parser.add_argument("--timeout", type=int, default=TIMEOUT)
     args = parser.parse_args()
+    jobs = args.jobs or os.cpu_count() or 1
 
-    with TABLE.open() as handle:
-        rows = list(csv.DictReader(handle))
-    units = None if args.all else set(ci_units())
-    chosen = [row for row in rows if units is None or row["unit"] in units]
-    if not chosen:
-        print("mutants: no unit has joined CI yet")
-        print("0 passed, 0 failed")
-        return 0
-
-    # A waived row is an equivalent fault; its reason stands in the test column.
-    waived = [row for row in chosen if row["test"].startswith("waived:")]
-    if len(waived) > 2:
-        print(f"mutants: {len(waived)} rows waived, at most two are allowed")
+    rows = read_table()
+    waived = [row for row in rows if row["test"].startswith("waived:")]
+    if len(waived) > MAX_WAIVED:
+        print(f"mutants: {len(waived)} rows waived, at most {MAX_WAIVED} are allowed")
         print(f"0 passed, {len(waived)} failed")
         return 1
-    for row in waived:
-        print(f"{row['id']} {row['unit']} {row['file']}:{row['line']} waived ({row['test'][7:].strip()})")
+
+    units = None if args.all else set(ci_units())
+    chosen = [row for row in rows if units is None or row["unit"] in units]
+    if args.rows:
+        wanted = set(args.rows.split(","))
+        chosen = [row for row in chosen if row["id"] in wanted]
+    if not chosen:
+        print("mutants: no row chosen")
+        print("0 passed, 1 failed")
+        return 1
+
+    # A waived row is an equivalent fault; its reason stands in the test column.
+    for row in chosen:
+        if row in waived:
+            print(f"{row['id']} {row['unit']} {row['file']}:{row['line']} waived "
+                  f"({row['test'][7:].strip()})")
     chosen = [row for row in chosen if row not in waived]
 
+    # each mutant builds with two compile jobs, then runs one simulator
+    workers = max(1, jobs // 2)
     killed = 0
-    failed = 0
-    workers = max(1, min(4, (os.cpu_count() or 2) // 2))
+    failed = []
     with concurrent.futures.ThreadPoolExecutor(max_workers=workers) as pool:
-        for row, outcome in zip(chosen, pool.map(run_one, chosen)):
-            print(f"{row['id']} {row['unit']} {row['file']}:{row['line']} {outcome}", flush=True)
+        futures = {pool.submit(run_one, row, 2, args.timeout): row for row in chosen}
+        for future in concurrent.futures.as_completed(futures):
+            row = futures[future]
+            try:
+                outcome, detail = future.result()
+            except Exception as error:
+                outcome, detail = "RUNNER ERROR", repr(error)
+            print(f"{row['id']} {row['unit']} {row['file']}:{row['line']} {outcome} {detail}",
+                  flush=True)
             if outcome == "killed":
                 killed += 1
             else:
-                failed += 1
-    print(f"{killed} passed, {failed} failed, {len(waived)} skipped")
+                failed.append(row["id"])
+    if failed:
+        print(f"not killed: {', '.join(sorted(failed))}")
+    print(f"{killed} passed, {len(failed)} failed")
     return 1 if failed else 0
 
 

@@ -11,7 +11,7 @@ from scapy.packet import Raw
 from model import frames, layout
 from model.frames import RSN_FRAGMENT, RSN_DEEP_HDR, RSN_TTL, RSN_MIDSTREAM
 from tb import regs
-from tb.env import BUCKET_BASE, RECORD_BASE, NdpTest, TestFailure
+from tb.env import BUCKET_BASE, RECORD_BASE, SMALL, NdpTest, TestFailure
 from tb.traffic import Connection, arp_like_frame, pad, udp_frame
 
 
@@ -285,10 +285,10 @@ def flows_in_one_set(model, count, sets, rng, v6=False):
 class EvictRefillTest(NdpTest):
     """Twelve flows on one cache set: every pass misses and refills through DRAM."""
 
-    bucket_log2 = 12
+    # four buckets a cache set, the fewest that hold twelve flows three to a bucket
+    bucket_log2 = 10 if SMALL else 12
 
     async def body(self):
-        from tb.env import SMALL
         sets = 256 if SMALL else 1024
         rng = random.Random(7)
         connections = flows_in_one_set(self.bench.model, 12, sets, rng)
@@ -410,7 +410,10 @@ def flows_in_set_not_bucket(model, count, bucket, sets, rng):
 class SynOnlyEvictionTest(NdpTest):
     """A SYN in a full bucket takes the oldest SYN-only way held in DRAM alone."""
 
-    bucket_log2 = 12
+    # Two buckets a cache set in the large build and four in the small one are
+    # enough for other flows of the set to push the bucket out, and the table
+    # clear costs a write a bucket.
+    bucket_log2 = 10 if SMALL else 11
     time_prescale = 15
 
     async def body(self):

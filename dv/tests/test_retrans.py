@@ -435,7 +435,10 @@ class ImageReloadRetransTest(RetransTest):
 class LongFlightTest(RetransTest):
     """146,000 bytes in flight with the first segment lost: its record lasts until it is acked."""
 
+    # The run is 146,000 scan cycles of one direction, so the ports run free of
+    # backpressure, which costs the testbench a step every cycle.
     watchdog_cycles = 800000
+    rx_valid = tx_ready = dram_ready = 1.0
 
     async def body(self):
         connection = Connection("10.30.8.1", "10.30.8.2", 42008, 80)
