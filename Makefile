@@ -9,7 +9,7 @@ JOBS      ?= $(shell nproc 2>/dev/null || echo 2)
 
 include tools/tools.mk
 
-.PHONY: all ci ci-targets lint test elab synth model mutants imix clean
+.PHONY: all ci ci-targets lint test elab synth model mutants clean
 
 all: ci
 
@@ -67,12 +67,6 @@ elab-%:
 # MUTANTS
 mutants:
 	+@$(call timed,mutants,$(PYTHON) dv/mutants/run_mutants.py)
-
-# LOAD TARGETS (outside CI)
-# The IMIX line-rate runs of both builds, each over 200,000 cycles.
-imix:
-	+@$(call timed,imix,$(PYTHON) dv/run.py --build large --test test_load.ImixTargetTest \
-	  && $(PYTHON) dv/run.py --build small --test test_load.ImixTargetTest)
 
 # SYNTHESIS (outside CI)
 # Large build with RAM macros at 400 MHz; reports under build/synth/.

@@ -10,7 +10,8 @@ ndp_scan, have their own testbenches with models of their neighbours. Every
 test runs in both builds, on fixed seeds, from random initial state, with the
 bound checkers' assertions on. ``python3 dv/run.py --all`` runs them all and
 ``dv/tests/known_failures.txt`` lists the tests that are expected to fail,
-each with its reason.
+each with its reason. The runner builds each simulation model once and runs
+every test in its own simulator process, as many at once as there are cores.
 
 Top-level tests
 ---------------
@@ -89,7 +90,9 @@ Top-level tests
        state with a restart alert
    * - ``test_retrans.LongFlightTest``
      - 146,000 bytes in flight with the first segment lost, whose record
-       lasts until acknowledged and whose resend verifies (P1)
+       lasts until acknowledged and whose resend verifies (P1). The ports
+       run without backpressure, because the run is mostly the scan of one
+       direction.
    * - ``test_retrans.RandomRetransTest``
      - random resends over four flows, some altered or running past N, with
        partial ACKs that free record slots out of sequence order
@@ -103,9 +106,37 @@ Top-level tests
        then table clear, image load and traffic (L2)
    * - ``test_traffic.MinSizeLineRateTest``
      - minimum-size frames every 5.4 cycles with the lookup never stalling
-       (B2)
+       (B2), 1,600 frames over 16 flows (small build: 800)
+   * - ``test_load.LoadSpreadTest``
+     - backlogged flows among light ones at the full ingress rate (B5): no
+       drop, at most one engine holds a direction, the dispatcher never goes
+       more than 64 cycles without starting a service period while an engine
+       is free and a direction is ready, every engine is busy at least 90% of
+       the cycles in which a direction is ready, every backlogged direction
+       moves between engines. It logs the busy cycles per engine and the
+       dispatcher's queue depth.
    * - ``test_traffic.LatencyTest``
      - an in-order cached 1,460-byte segment within payload + 96 cycles
+
+Load
+----
+
+The load tests watch the ports of ndp_disp inside ``ndp_top`` (jobs in,
+engine commands and releases, dispatcher drops) and follow every direction
+through the dispatcher. A direction is ready while it has queued packets and
+no engine holds it. An engine holds a direction from the command that starts
+a service period to its release. We use these definitions:
+
+* A backlogged flow sends full 1,460-byte segments back to back without
+  waiting for ACKs, so its direction always has packets queued in the
+  dispatcher while the run lasts. ``test_load.LoadSpreadTest`` sends 32 of
+  them in the large build and 8 in the small one (two per engine), eight
+  segments each, 11,680 bytes a flow. That stays below the per-flow cap and
+  the packet buffer, so any drop is a fault.
+* A light flow sends a short segment and its ACK now and then. The load
+  test has 32 (small: 8) of them.
+* The IMIX of the line-rate targets is 7 parts of 60-byte frames, 4 parts
+  of 590-byte frames and 1 part of 1,514-byte frames, by frame count.
 
 Unit tests
 ----------
@@ -148,5 +179,28 @@ is written against the rule already in the specification.
 * A swap in mid-packet, in mid-retransmission and with unacknowledged
   records (L3); the swap pause at line rate with cached IMIX and with 30%
   random SYNs (B1, C1); restart alerts counted (B4).
-* The 50 Gb/s IMIX target with 32 backlogged flows, with per-engine load and
-  queue depth (B5).
+* The 50 Gb/s IMIX target of the large build (1,024 flows, 32 of them
+  backlogged, 200,000 cycles, DRAM latency 40 cycles, misses from a table
+  larger than the cache, no drop except by policy) and the 10 Gb/s one of
+  the small build (256 flows), reporting per-engine load, queue depth,
+  misses in flight and the packet buffer's high-water mark.
+
+Mutants
+-------
+
+``dv/mutants/table.csv`` holds one-line faults drawn once with shuf by
+``dv/mutants/draw.py``. They are deliberate test bugs: the runner
+(``make mutants``) applies each to a copy of the RTL and runs the row's
+catching test on the small build, so the design itself never carries them.
+The first draw took 30 lines across the units, half in control logic. Seven
+of its fifteen control rows invert a reset condition, which every test
+kills, so a second draw added seven control rows (M30 to M36) from a pool
+without reset conditions.
+
+The runner finds each row's line by its old text, nearest the line number
+of the draw, and fails the row when the text is gone. A row is killed only
+when its test fails, which includes the testbench's cycle watchdog. A build
+error, a wall-clock time-out or a run with no result is reported as such
+and fails the target. At most two rows may be waived, each with its reason
+in the test column. Every unit listed in ``dv/mutants/ci_units.txt`` has its
+rows run by ``make ci``.

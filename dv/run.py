@@ -1,5 +1,6 @@
 #!/usr/bin/env python3
 import argparse
+import hashlib
 import heapq
 import json
 import os
@@ -18,12 +19,26 @@ TESTS = DV / "tests"
 UNITS = DV / "unit"
 KNOWN_FAILURES = TESTS / "known_failures.txt"
 TIMES = ROOT / "build" / "test_times.json"
+GENERATED = "generated.json"
 
 # figures a test logs that the summary repeats
 FIGURES = re.compile(r"(?:latency: \d+ cycles|engine load: .*|queue depth: .*|imix: .*)")
 
 # A build runs make with this many compile jobs and holds as many slots.
 BUILD_SLOTS = 2
+
+# Each test runs in a session of its own, so a time-out can stop the whole
+# simulator; these are stopped with the runner.
+CHILDREN = set()
+
+
+def stop_children(signal_number, frame):
+    for pid in list(CHILDREN):
+        try:
+            os.killpg(pid, signal.SIGKILL)
+        except OSError:
+            pass
+    sys.exit(128 + signal_number)
 
 
 def read_filelist(path, seen=None, defines=None):
@@ -93,6 +108,32 @@ def parse_results(path, module):
     return results
 
 
+def generated_files(build_dir):
+    return [path for path in pathlib.Path(build_dir).glob("Vtop*")
+            if path.suffix in (".cpp", ".h", ".mk")]
+
+
+def snapshot_generated(build_dir):
+    """Content and time of every generated C++ file before the simulator regenerates them."""
+    record = {}
+    for path in generated_files(build_dir):
+        record[path.name] = [hashlib.sha1(path.read_bytes()).hexdigest(), path.stat().st_mtime_ns]
+    (pathlib.Path(build_dir) / GENERATED).write_text(json.dumps(record))
+
+
+def keep_unchanged_times(build_dir):
+    """Gives a regenerated file that did not change its old time back, so make skips it."""
+    listing = pathlib.Path(build_dir) / GENERATED
+    if not listing.exists():
+        return 0
+    record = json.loads(listing.read_text())
+    for path in generated_files(build_dir):
+        old = record.get(path.name)
+        if old and hashlib.sha1(path.read_bytes()).hexdigest() == old[0]:
+            os.utime(path, ns=(old[1], old[1]))
+    return 0
+
+
 def discover(module, python_path):
     """Test names of a module, so each can run in its own simulator process."""
     for folder in python_path:
@@ -159,8 +200,23 @@ class Model:
                      "--x-initial", "unique", "-CFLAGS", "-O0" if self.quick else "-O1"]
         from cocotb_tools import runner as cocotb_runner
         cocotb_runner.MAX_PARALLEL_BUILD_JOBS = BUILD_SLOTS
+        runner = cocotb_runner.get_runner("verilator")
+
+        # Between the simulator's C++ generation and make, unchanged files get
+        # their old times back, so a rebuild after a small RTL change (or of a
+        # mutant seeded with a built model) compiles only what changed.
+        commands = runner._build_command
+
+        def build_commands():
+            generate, *rest = commands()
+            keep = [sys.executable, str(pathlib.Path(__file__).resolve()), "--keep-times",
+                    str(self.build_dir)]
+            return [generate, keep, *rest]
+
+        runner._build_command = build_commands
+        snapshot_generated(self.build_dir)
         try:
-            cocotb_runner.get_runner("verilator").build(
+            runner.build(
                 sources=[str(source) for source in sources],
                 includes=[str(folder) for folder in includes], defines=defines,
                 hdl_toplevel=self.top, build_args=arguments, build_dir=str(self.build_dir),
@@ -185,12 +241,15 @@ class Model:
         child = subprocess.Popen([sys.executable, str(pathlib.Path(__file__).resolve()), "--child",
                                   json.dumps(request)], cwd=ROOT, stdout=subprocess.PIPE,
                                  stderr=subprocess.STDOUT, start_new_session=True)
+        CHILDREN.add(child.pid)
         try:
             output = child.communicate(timeout=timeout)[0]
         except subprocess.TimeoutExpired:
             os.killpg(child.pid, signal.SIGKILL)
             output = child.communicate()[0]
             note = f"TIMED OUT after {timeout} s"
+        finally:
+            CHILDREN.discard(child.pid)
         if child.returncode and not note and not results_xml.exists():
             note = f"simulator run failed: {output.decode(errors='replace').strip()[-400:]}"
         figures = []
@@ -421,11 +480,17 @@ def main():
                         help="build the model without C++ optimization")
     parser.add_argument("--no-own-slot", action="store_true",
                         help="under make, take every slot from the jobserver")
+    parser.add_argument("--build-only", action="store_true", help="build the models, run no test")
     parser.add_argument("--child", help=argparse.SUPPRESS)
+    parser.add_argument("--keep-times", help=argparse.SUPPRESS)
     args = parser.parse_args()
     if args.child:
         return child(json.loads(args.child))
+    if args.keep_times:
+        return keep_unchanged_times(args.keep_times)
     jobs = args.jobs or os.cpu_count() or 1
+    for number in (signal.SIGINT, signal.SIGTERM, signal.SIGHUP):
+        signal.signal(number, stop_children)
 
     models = []
     if args.all:
@@ -442,6 +507,8 @@ def main():
     # fast, which suits a model that runs one short test.
     for model in models:
         model.quick = args.quick
+        if args.build_only:
+            model.modules = []
 
     results, figures, build_failed = run_all(models, jobs, args.seed, args.timeout,
                                                   not args.no_own_slot)

@@ -32,17 +32,50 @@ def ci_units():
     return units
 
 
+def model_of(test):
+    """The model a test column runs on: None for the top level, else the unit name."""
+    scope, _, rest = test.partition(":")
+    if scope == "unit":
+        return rest.partition(":")[0]
+    if scope == "top":
+        return None
+    raise ValueError(f"test column '{test}' is neither unit: nor top:")
+
+
+def model_folder(unit):
+    return f"sim-{unit}-small" if unit else "sim-small"
+
+
 def test_command(test, jobs, timeout):
     # unit:NAME[:MODULE.TEST] or top:MODULE[.TEST], always on the small build
-    scope, _, rest = test.partition(":")
-    command = [sys.executable, "dv/run.py", "--build", "small", "--quick", "--jobs", str(jobs),
-               "--timeout", str(timeout)]
-    if scope == "unit":
-        name, _, selection = rest.partition(":")
-        return command + ["--unit", name] + (["--test", selection] if selection else [])
-    if scope == "top":
-        return command + ["--test", rest]
-    raise ValueError(f"test column '{test}' is neither unit: nor top:")
+    command = [sys.executable, "dv/run.py", "--build", "small", "--quick", "--no-own-slot",
+               "--jobs", str(jobs), "--timeout", str(timeout)]
+    unit = model_of(test)
+    selection = test.partition(":")[2]
+    if unit:
+        selection = selection.partition(":")[2]
+        return command + ["--unit", unit] + (["--test", selection] if selection else [])
+    return command + ["--test", selection]
+
+
+def copy_tree(target):
+    if target.exists():
+        shutil.rmtree(target)
+    target.mkdir(parents=True)
+    for folder in ("rtl", "dv"):
+        shutil.copytree(ROOT / folder, target / folder, ignore=shutil.ignore_patterns("__pycache__"))
+
+
+def build_base(unit, jobs):
+    """The unmutated model of a copy, built once; every mutant of it starts from its objects."""
+    base = WORK / "base"
+    command = [sys.executable, "dv/run.py", "--build", "small", "--quick", "--build-only",
+               "--no-own-slot", "--jobs", str(jobs)] + (["--unit", unit] if unit else [])
+    result = subprocess.run(command, cwd=base, capture_output=True, text=True)
+    (base / f"build-{unit or 'top'}.log").write_text(result.stdout + result.stderr)
+    if result.returncode != 0 or "BUILD FAILED" in result.stdout:
+        return f"the unmutated {unit or 'top-level'} model does not build"
+    return None
 
 
 def apply(row, copy):
@@ -58,21 +91,26 @@ def apply(row, copy):
     index = min(places, key=lambda place: abs(place - hint))
     lines[index] = lines[index].replace(row["old"], row["new"], 1)
     path.write_text("".join(lines))
+    row["found"] = index + 1
     return None
 
 
-def run_one(row, jobs, timeout):
+def run_one(row, jobs, timeout, keep=False):
     copy = WORK / row["id"]
-    if copy.exists():
-        shutil.rmtree(copy)
-    copy.mkdir(parents=True)
-    for folder in ("rtl", "dv"):
-        shutil.copytree(ROOT / folder, copy / folder, ignore=shutil.ignore_patterns("__pycache__"))
-
+    copy_tree(copy)
     problem = apply(row, copy)
     if problem:
         return "LINE GONE", problem
+    folder = model_folder(model_of(row["test"]))
+    shutil.copytree(WORK / "base" / "build" / folder, copy / "build" / folder, symlinks=True)
+    try:
+        return run_test(row, copy, jobs, timeout)
+    finally:
+        if not keep:
+            shutil.rmtree(copy / "build" / folder, ignore_errors=True)
 
+
+def run_test(row, copy, jobs, timeout):
     begin = time.monotonic()
     try:
         result = subprocess.run(test_command(row["test"], jobs, timeout), cwd=copy,
@@ -109,6 +147,7 @@ def main():
     parser.add_argument("--jobs", "-j", type=int, default=int(os.environ.get("NDP_JOBS", 0)),
                         help="cores to use (default: the core count)")
     parser.add_argument("--timeout", type=int, default=TIMEOUT)
+    parser.add_argument("--keep", action="store_true", help="keep each mutant's model")
     args = parser.parse_args()
     jobs = args.jobs or os.cpu_count() or 1
 
@@ -136,19 +175,33 @@ def main():
                   f"({row['test'][7:].strip()})")
     chosen = [row for row in chosen if row not in waived]
 
-    # each mutant builds with two compile jobs, then runs one simulator
+    # UNMUTATED MODELS
+    copy_tree(WORK / "base")
+    units = sorted({model_of(row["test"]) or "" for row in chosen})
+    with concurrent.futures.ThreadPoolExecutor(max_workers=len(units)) as pool:
+        problems = [problem for problem in pool.map(
+            lambda unit: build_base(unit or None, max(2, jobs // len(units))), units) if problem]
+    if problems:
+        for problem in problems:
+            print(f"mutants: {problem}, see build/mutants/base")
+        print(f"0 passed, {len(chosen)} failed")
+        return 1
+
+    # each mutant compiles what its fault changed with two jobs, then runs one simulator
     workers = max(1, jobs // 2)
     killed = 0
     failed = []
     with concurrent.futures.ThreadPoolExecutor(max_workers=workers) as pool:
-        futures = {pool.submit(run_one, row, 2, args.timeout): row for row in chosen}
+        futures = {pool.submit(run_one, row, 2, args.timeout, args.keep): row for row in chosen}
         for future in concurrent.futures.as_completed(futures):
             row = futures[future]
             try:
                 outcome, detail = future.result()
             except Exception as error:
                 outcome, detail = "RUNNER ERROR", repr(error)
-            print(f"{row['id']} {row['unit']} {row['file']}:{row['line']} {outcome} {detail}",
+            found = row.get("found", int(row["line"]))
+            moved = f" (now line {found})" if found != int(row["line"]) else ""
+            print(f"{row['id']} {row['unit']} {row['file']}:{row['line']}{moved} {outcome} {detail}",
                   flush=True)
             if outcome == "killed":
                 killed += 1

@@ -193,7 +193,7 @@ class LoadSpreadTest(NdpTest):
         traffic = []
         for round_index in range(self.segments):
             for connection in heavy:
-                payload = bytes(rng.choice(b"abcdefghij ") for _ in range(1460))
+                payload = bytes(rng.choice(b"0123456789 ") for _ in range(1460))
                 traffic.append((connection.data(0, payload), connection.port_of(0)))
                 if rng.random() < 0.3:
                     other = rng.choice(light)

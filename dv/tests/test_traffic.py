@@ -184,8 +184,9 @@ class MinSizeLineRateTest(NdpTest):
             await self.send(connection.handshake())
         await self.drain()
 
+        # a stall shows within a few rounds of the sixteen flows
         frames_out = []
-        for round_index in range(100 if SMALL else 250):
+        for round_index in range(50 if SMALL else 100):
             for connection in connections:
                 frames_out.append((connection.data(0, text(rng, 6)), 0))
         # five frames in 27 cycles

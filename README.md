@@ -97,12 +97,31 @@ The tools and their versions are listed in `tools/README.rst`.
 make ci
 ```
 
-runs `lint` (Verilator -Wall and slang on both builds), `test` (the unit
-and top-level cocotb tests on Verilator for both builds, `python3 dv/run.py
---all`), `elab` (synthesis lint of both builds: no latch, loop, undriven or
-multiply driven net) and `mutants` (the rows of `dv/mutants/table.csv` whose
-unit has joined CI, listed in `dv/mutants/ci_units.txt`). `.ci/run` installs
-the packages the tests use and runs it. `make model` runs the Murphi protocol
-models and `make synth` the synthesis of the large build, both outside CI.
-The tests expected to fail are listed with their reasons in
-`dv/tests/known_failures.txt`.
+runs four targets at once, sharing the cores (`JOBS`, by default `nproc`)
+through the make jobserver. Each target's output is printed when it ends,
+every target runs to its end even when another fails, and a summary gives
+each one's status and wall time. The exit status is non-zero when any
+target failed.
+
+| target | what it runs | wall time |
+|---|---|---|
+| `lint` | Verilator -Wall and slang on both builds | LINT_TIME |
+| `test` | `python3 dv/run.py --all`: the unit and top-level cocotb tests on Verilator, both builds | TEST_TIME |
+| `elab` | synthesis lint of both builds: no latch, loop, undriven or multiply driven net | ELAB_TIME |
+| `mutants` | the rows of `dv/mutants/table.csv` whose unit is listed in `dv/mutants/ci_units.txt`, each on a copy of the RTL | MUTANTS_TIME |
+| `ci` | all four at once | CI_TIME |
+
+TIMING_NOTE
+
+`dv/run.py` builds each simulation model once and then runs every test in
+its own simulator process, up to the core count at once (`--jobs N` or
+`NDP_JOBS` to change it). `--build`, `--unit` and `--test` pick one model
+and some tests, `--timeout S` fails a test that runs longer than S seconds
+of wall time, and the last line of the output is `N passed, N failed`.
+Figures that tests measure (latency, engine load, queue depth) are repeated
+above the results. The tests expected to fail are listed with their reasons
+in `dv/tests/known_failures.txt`.
+
+`.ci/run` installs the packages the tests use and runs `make ci`.
+`make model` runs the Murphi protocol models and `make synth` the synthesis
+of the large build, both outside CI.
