@@ -107,6 +107,21 @@ Top-level tests
    * - ``test_traffic.MinSizeLineRateTest``
      - minimum-size frames every 5.4 cycles with the lookup never stalling
        (B2), 1,600 frames over 16 flows (small build: 800)
+   * - ``test_mutants.SynAckAckCheckTest``
+     - a SYN-ACK that acknowledges past the client's SYN is ``OUT_WINDOW``,
+       the right one then opens the flow (kills M03)
+   * - ``test_mutants.AlertTimestampTest``
+     - alert timestamps lie between the start of traffic and the cycle the
+       alert was taken, counted from reset, never go back, unused bits of
+       the first beat are zero, and no alert is lost when alerts are far
+       apart (kills M06)
+   * - ``test_mutants.RegisterWriteTest``
+     - register writes complete and read back, also with the write data
+       ahead of its address, within 20,000 cycles (kills M22)
+   * - ``test_mutants.BufferFullTest``
+     - egress held until the packet buffer is full and ingress stalls, then
+       every frame leaves and every cell returns (written for M31, which it
+       does not kill)
    * - ``test_load.LoadSpreadTest``
      - backlogged flows among light ones at the full ingress rate (B5): no
        drop, at most one engine holds a direction, the dispatcher never goes
