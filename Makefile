@@ -6,6 +6,7 @@ PYTHON    ?= python3
 VERILATOR ?= verilator
 SLANG     ?= slang
 JOBS      ?= $(shell nproc 2>/dev/null || echo 2)
+SHELL     := /bin/bash
 
 include tools/tools.mk
 
@@ -32,8 +33,9 @@ ci:
 
 ci-targets: lint test elab mutants
 
-# timed(name, command): runs the command, records its status and wall time
-timed = start=$$(date +%s); $(2); status=$$?; \
+# timed(name, command): runs the command with its lines marked by the name,
+# records its status and wall time
+timed = start=$$(date +%s); { $(2); } 2>&1 | sed -u 's/^/$(1) | /'; status=$${PIPESTATUS[0]}; \
   if [ $$status -eq 0 ]; then result=ok; else result="FAILED ($$status)"; fi; \
   mkdir -p $(BUILD_DIR)/ci; \
   echo "$(1): $$result, $$(( $$(date +%s) - start )) s" | tee $(BUILD_DIR)/ci/$(1); \

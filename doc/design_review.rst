@@ -146,7 +146,8 @@ known issues, and the test is in the test plan.
        flows.
      - major
      - Work-conserving dispatch from one ready FIFO with a byte quantum.
-     - ndp_disp; the 50 Gb/s IMIX target run is not built yet.
+     - ``test_load.LoadSpreadTest`` (per-engine load and queue depth with 32
+       backlogged flows); the 50 Gb/s IMIX target run is not built yet.
    * - P1
      - 16-bit record offsets below N: with 146,000 bytes in flight the record
        of a lost first segment fell more than 65,535 bytes behind N and was

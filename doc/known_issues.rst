@@ -23,21 +23,35 @@ Features not built yet
   freeing of a closed flow's held segments (C4) wait for the out-of-order
   table.
 * RRESP and BRESP errors on the flow table's reads and writes are ignored.
-* The 50 Gb/s and 10 Gb/s IMIX targets over 200,000 cycles (with 32
-  backlogged flows and the per-engine load and queue depth of review case
-  B5), the 30% random-SYN target and the table-swap pause target have no test
-  yet.
+* The 50 Gb/s and 10 Gb/s IMIX targets over 200,000 cycles, the 30%
+  random-SYN target and the table-swap pause target have no test yet. The
+  dispatch part of review case B5 (per-engine load and queue depth with 32
+  backlogged flows) is shown by ``test_load.LoadSpreadTest``.
 
 Verification gaps
 -----------------
 
 * Line and branch coverage and the formal proofs are not run, although every
   unit now runs at the top level.
-* Only the mutants of ndp_flow and ndp_scan (8 of the 30 rows) run in CI,
-  because those two units have their own testbenches. The other 22 rows need
-  a top-level build per mutant and have not been run.
+* Every unit's mutants run in CI. Three rows survive their tests, so
+  ``make mutants`` fails:
+
+  * M14 (ndp_act_segend) changes only the end of the last forwarded segment,
+    which feeds RST generation alone. RST generation is not built, so no
+    port shows the fault yet. Its RST tests should kill it.
+  * M23 (an extra turn of the checksum tree loop in ndp_parse_sum) survives
+    every test tried (``test_flow.HandshakeAlertCloseTest``,
+    ``test_flow.BadFramesTest``, ``test_traffic.RandomMixedTest``). It may
+    be equivalent like M28, which needs a proof.
+  * M31 (ndp_pbuf_wr, the end of a frame's write taken on ``last`` alone)
+    survives every test tried, also ``test_mutants.BufferFullTest``, which
+    stalls ingress on a full buffer.
+
 * Mutant M28 is waived: its extra loop turn writes an index that the array
   does not have, which simulation and synthesis both discard.
+* The mutant runner runs each row's catching test on the mutant only. The
+  same test on the unmutated design runs in ``make test``, and a kill
+  counts only while it passes there.
 * ``test_flow.SignatureMiddleLastTest`` fails in both builds because the
   out-of-order table is not built (listed in ``dv/tests/known_failures.txt``).
 * The model does not predict the hit and miss counters, and random traffic
