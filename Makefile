@@ -16,28 +16,39 @@ all: ci
 
 # CONTINUOUS INTEGRATION
 # The four targets run at once and share JOBS cores through the make
-# jobserver. Each one's output is printed when it ends (-O), -k lets every
-# target finish, and the summary gives each one's status and wall time.
+# jobserver. Lint and elab print when they end (-O), test and mutants as they
+# go with their lines marked, -k lets every target finish, and the summary
+# gives each one's status and wall time, then the test and mutant counts
+# (lint and elab count one each).
 ci:
 	@rm -rf $(BUILD_DIR)/ci
 	@mkdir -p $(BUILD_DIR)/ci
 	@start=$$(date +%s); \
 	$(MAKE) --no-print-directory -k -O -j$(JOBS) ci-targets; status=$$?; \
 	echo "---- ci summary ($(JOBS) cores)"; \
+	passed=0; failed=0; \
 	for target in lint test elab mutants; do \
 	  if [ -f $(BUILD_DIR)/ci/$$target ]; then cat $(BUILD_DIR)/ci/$$target; \
 	  else echo "$$target: did not finish"; status=1; fi; \
+	  counts=$$(grep -E '^[0-9]+ passed, [0-9]+ failed' $(BUILD_DIR)/ci/$$target.log 2>/dev/null | tail -1); \
+	  if [ -n "$$counts" ]; then \
+	    passed=$$(( passed + $$(echo "$$counts" | cut -d' ' -f1) )); \
+	    failed=$$(( failed + $$(echo "$$counts" | cut -d' ' -f3) )); \
+	  elif grep -q ': ok' $(BUILD_DIR)/ci/$$target 2>/dev/null; then passed=$$(( passed + 1 )); \
+	  else failed=$$(( failed + 1 )); fi; \
 	done; \
 	echo "ci: $$(( $$(date +%s) - start )) s"; \
+	if [ $$status -ne 0 ] && [ $$failed -eq 0 ]; then failed=1; fi; \
+	echo "$$passed passed, $$failed failed"; \
 	exit $$status
 
 ci-targets: lint test elab mutants
 
 # timed(name, command): runs the command with its lines marked by the name,
 # records its status and wall time
-timed = start=$$(date +%s); { $(2); } 2>&1 | sed -u 's/^/$(1) | /'; status=$${PIPESTATUS[0]}; \
+timed = mkdir -p $(BUILD_DIR)/ci; start=$$(date +%s); \
+  { $(2); } 2>&1 | tee $(BUILD_DIR)/ci/$(1).log | sed -u 's/^/$(1) | /'; status=$${PIPESTATUS[0]}; \
   if [ $$status -eq 0 ]; then result=ok; else result="FAILED ($$status)"; fi; \
-  mkdir -p $(BUILD_DIR)/ci; \
   echo "$(1): $$result, $$(( $$(date +%s) - start )) s" | tee $(BUILD_DIR)/ci/$(1); \
   exit $$status
 
