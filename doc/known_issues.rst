@@ -49,6 +49,13 @@ Verification gaps
 
 * Mutant M28 is waived: its extra loop turn writes an index that the array
   does not have, which simulation and synthesis both discard.
+* The unit benches of ndp_flow and ndp_scan fail in both builds on this
+  branch (38 tests), because the job and lookup fields in the package
+  changed and the benches were not brought along. Until they pass, the kills
+  of M02, M05, M13, M17, M20, M32 and M35 by those benches mean nothing.
+* ``make ci`` took 39 minutes on 8 cores (77 CPU-minutes, with other jobs
+  loading the machine), far above the ten-minute aim. The large top-level
+  build and the 36 mutant builds set the time.
 * The mutant runner runs each row's catching test on the mutant only. The
   same test on the unmutated design runs in ``make test``, and a kill
   counts only while it passes there.

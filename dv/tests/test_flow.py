@@ -410,10 +410,9 @@ def flows_in_set_not_bucket(model, count, bucket, sets, rng):
 class SynOnlyEvictionTest(NdpTest):
     """A SYN in a full bucket takes the oldest SYN-only way held in DRAM alone."""
 
-    # Two buckets a cache set in the large build and four in the small one are
-    # enough for other flows of the set to push the bucket out, and the table
-    # clear costs a write a bucket.
-    bucket_log2 = 10 if SMALL else 11
+    # Four buckets a cache set, so that other flows of the set can push the
+    # bucket out; the table clear costs a write a bucket.
+    bucket_log2 = 10 if SMALL else 12
     time_prescale = 15
 
     async def body(self):

@@ -138,9 +138,9 @@ class BufferFullTest(NdpTest):
             await self.send(connection.handshake())
         await self.drain()
 
-        # three-cell frames, more of them than the buffer holds, at most 36 cells a flow
+        # three-cell frames, more of them than the buffer holds, at most 72 cells a flow
         frames_out = []
-        for round_index in range(12):
+        for round_index in range(12 if SMALL else 24):
             for connection in connections:
                 payload = bytes([0x30 + round_index % 10]) * 700
                 frames_out.append((connection.data(0, payload), connection.port_of(0)))

@@ -66,7 +66,8 @@ sweep and the table swap under traffic (`doc/known_issues.rst`).
 
 | figure | value | measured by |
 |---|---|---|
-| minimum-size frames at 50 Gb/s (one every 5.4 cycles) | 0 ingress stall cycles over 4,000 frames (large build) | `make test` (`test_traffic.MinSizeLineRateTest`) |
+| minimum-size frames at 50 Gb/s (one every 5.4 cycles) | 0 ingress stall cycles over 1,600 frames (large build) | `make test` (`test_traffic.MinSizeLineRateTest`) |
+| dispatch with 32 backlogged flows at the full ingress rate (large build) | every engine busy 97.1% to 99.4% of the cycles with a direction ready, at most 16 cycles without a service start while an engine was free, up to 216 packets queued in the dispatcher | `make test` (`test_load.LoadSpreadTest`) |
 | in-order cached 1,460-byte segment, last beat in to first beat out | 1,537 cycles (target: payload + 96 = 1,556) | `make test` (`test_traffic.LatencyTest`) |
 | large build at 400 MHz, slow corner, by the synthesis layout estimate | met with 75 ps to spare, 924,983 cells, 2.47 mm2 with RAM macros | `make synth` |
 | DFA table loop (ideal clocks, unbuffered) | +698 ps | `make synth` |
@@ -105,13 +106,18 @@ target failed.
 
 | target | what it runs | wall time |
 |---|---|---|
-| `lint` | Verilator -Wall and slang on both builds | LINT_TIME |
-| `test` | `python3 dv/run.py --all`: the unit and top-level cocotb tests on Verilator, both builds | TEST_TIME |
-| `elab` | synthesis lint of both builds: no latch, loop, undriven or multiply driven net | ELAB_TIME |
-| `mutants` | the rows of `dv/mutants/table.csv` whose unit is listed in `dv/mutants/ci_units.txt`, each on a copy of the RTL | MUTANTS_TIME |
-| `ci` | all four at once | CI_TIME |
+| `lint` | Verilator -Wall and slang on both builds | 60 s |
+| `test` | `python3 dv/run.py --all`: the unit and top-level cocotb tests on Verilator, both builds | 2,351 s |
+| `elab` | synthesis lint of both builds: no latch, loop, undriven or multiply driven net | 5 s |
+| `mutants` | the rows of `dv/mutants/table.csv` whose unit is listed in `dv/mutants/ci_units.txt`, each on a copy of the RTL | 2,341 s |
+| `ci` | all four at once | 2,351 s (39 min) |
 
-TIMING_NOTE
+The times were measured once on this 8-core machine, from an empty build
+folder, by `.ci/run` with an empty HOME, while other jobs kept the load
+average between 20 and 33. The run took 77 minutes of CPU time in all. The
+large top-level model's build (about 10 minutes) and the mutant builds set
+the wall time, which is far above the ten-minute aim. On a 2-core machine
+the run will take several times as long.
 
 `dv/run.py` builds each simulation model once and then runs every test in
 its own simulator process, up to the core count at once (`--jobs N` or
