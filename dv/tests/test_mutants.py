@@ -18,7 +18,7 @@ RESTART_FIELDS = 0xFFFF_FFFF_00FF_01EF
 
 @pyuvm.test()
 class SynAckAckCheckTest(NdpTest):
-    """A SYN-ACK that acknowledges past the client's SYN is OUT_WINDOW; the right one opens the flow."""
+    """A SYN-ACK acknowledging past the client SYN is OUT_WINDOW; the right one opens the flow."""
 
     async def body(self):
         connection = Connection("10.40.0.1", "10.40.0.2", 43000, 80)
