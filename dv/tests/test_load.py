@@ -232,9 +232,9 @@ class LoadSpreadTest(NdpTest):
                  if monitor.bytes.get(direction, 0) >= BACKLOGGED_BYTES}
         moves = sorted(len(engines) for engines in heavy.values())
         periods = sorted(monitor.periods[direction] for direction in heavy)
-        self.logger.info(f"{len(heavy)} backlogged directions, each served in {periods[0] if periods else 0} "
-                         f"to {periods[-1] if periods else 0} service periods on "
-                         f"{moves[0] if moves else 0} to {moves[-1] if moves else 0} engines")
+        if heavy:
+            self.logger.info(f"{len(heavy)} backlogged directions, each served in {periods[0]} to "
+                             f"{periods[-1]} service periods on {moves[0]} to {moves[-1]} engines")
 
         failures = list(monitor.errors)
         if monitor.starved_longest > DISPATCH_ALLOWANCE:

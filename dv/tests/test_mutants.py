@@ -77,7 +77,8 @@ class AlertTimestampTest(NdpTest):
         lost = self.results["counters"][ndp.CNT_ALERT_LOST]
         expected = self.bench.model.counters[ndp.CNT_ALERT]
         if lost or len(self.raw) != expected:
-            raise TestFailure(f"{len(self.raw)} alerts taken, {lost} lost, model expects {expected}")
+            raise TestFailure(f"{len(self.raw)} alerts taken, {lost} lost, "
+                              f"model expects {expected}")
         previous = 0
         for taken, data in self.raw:
             first = int.from_bytes(data[:16], "little")
@@ -89,7 +90,8 @@ class AlertTimestampTest(NdpTest):
                 raise TestFailure(f"alert type {kind} has unused bits set: {unused:#x}")
             if not self.begin - self.released <= stamp <= taken - self.released + 2:
                 raise TestFailure(f"alert taken at cycle {taken - self.released} after reset has "
-                                  f"timestamp {stamp}, traffic began at {self.begin - self.released}")
+                                  f"timestamp {stamp}, traffic began at "
+                                  f"{self.begin - self.released}")
             if stamp < previous:
                 raise TestFailure(f"alert timestamp {stamp} after {previous}")
             previous = stamp
