@@ -68,7 +68,8 @@ swap under traffic (`doc/known_issues.rst`).
 
 | figure | value | measured by |
 |---|---|---|
-| minimum-size frames at 50 Gb/s (one every 5.4 cycles) | 0 ingress stall cycles over 4,000 frames (large build) | `make test` (`test_traffic.MinSizeLineRateTest`) |
+| minimum-size frames at 50 Gb/s (one every 5.4 cycles) | 0 ingress stall cycles over 1,600 frames (large build) | `make test` (`test_traffic.MinSizeLineRateTest`) |
+| dispatch with 32 backlogged flows at the full ingress rate (large build) | every engine busy 97.1% to 99.4% of the cycles with a direction ready, at most 16 cycles without a service start while an engine was free, up to 216 packets queued in the dispatcher | `make test` (`test_load.LoadSpreadTest`) |
 | in-order cached 1,460-byte segment, last beat in to first beat out | 1,539 cycles (target: payload + 96 = 1,556) | `make test` (`test_traffic.LatencyTest`) |
 | large build at 400 MHz, slow corner, by the synthesis layout estimate | met with 75 ps to spare, 924,983 cells, 2.47 mm2 with RAM macros | `make synth` |
 | DFA table loop (ideal clocks, unbuffered) | +698 ps | `make synth` |
@@ -99,12 +100,36 @@ The tools and their versions are listed in `tools/README.rst`.
 make ci
 ```
 
-runs `lint` (Verilator -Wall and slang on both builds), `test` (the unit
-and top-level cocotb tests on Verilator for both builds, `python3 dv/run.py
---all`), `elab` (synthesis lint of both builds: no latch, loop, undriven or
-multiply driven net) and `mutants` (the rows of `dv/mutants/table.csv` whose
-unit has joined CI, listed in `dv/mutants/ci_units.txt`). `.ci/run` installs
-the packages the tests use and runs it. `make model` runs the Murphi protocol
-models and `make synth` the synthesis of the large build, both outside CI.
-The tests expected to fail are listed with their reasons in
-`dv/tests/known_failures.txt`.
+runs four targets at once, sharing the cores (`JOBS`, by default `nproc`)
+through the make jobserver. Each target's output is printed when it ends,
+every target runs to its end even when another fails, and a summary gives
+each one's status and wall time. The exit status is non-zero when any
+target failed.
+
+| target | what it runs | wall time |
+|---|---|---|
+| `lint` | Verilator -Wall and slang on both builds | 60 s |
+| `test` | `python3 dv/run.py --all`: the unit and top-level cocotb tests on Verilator, both builds | 2,351 s |
+| `elab` | synthesis lint of both builds: no latch, loop, undriven or multiply driven net | 5 s |
+| `mutants` | the rows of `dv/mutants/table.csv` whose unit is listed in `dv/mutants/ci_units.txt`, each on a copy of the RTL | 2,341 s |
+| `ci` | all four at once | 2,351 s (39 min) |
+
+The times were measured once on this 8-core machine, from an empty build
+folder, by `.ci/run` with an empty HOME, while other jobs kept the load
+average between 20 and 33. The run took 77 minutes of CPU time in all. The
+large top-level model's build (about 10 minutes) and the mutant builds set
+the wall time, which is far above the ten-minute aim. On a 2-core machine
+the run will take several times as long.
+
+`dv/run.py` builds each simulation model once and then runs every test in
+its own simulator process, up to the core count at once (`--jobs N` or
+`NDP_JOBS` to change it). `--build`, `--unit` and `--test` pick one model
+and some tests, `--timeout S` fails a test that runs longer than S seconds
+of wall time, and the last line of the output is `N passed, N failed`.
+Figures that tests measure (latency, engine load, queue depth) are repeated
+above the results. The tests expected to fail are listed with their reasons
+in `dv/tests/known_failures.txt`.
+
+`.ci/run` installs the packages the tests use and runs `make ci`.
+`make model` runs the Murphi protocol models and `make synth` the synthesis
+of the large build, both outside CI.
