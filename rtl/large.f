@@ -28,8 +28,10 @@ rtl/pbuf/ndp_pbuf.sv
 rtl/pbuf/ndp_pbuf_alloc.sv
 rtl/pbuf/ndp_pbuf_wr.sv
 rtl/flow/ndp_flow.sv
+rtl/flow/ndp_flow_arrays.sv
 rtl/flow/ndp_flow_hash.sv
 rtl/flow/ndp_flow_mshr.sv
+rtl/flow/ndp_flow_park.sv
 rtl/flow/ndp_flow_resolve.sv
 rtl/flow/ndp_flow_store.sv
 rtl/flow/ndp_flow_tags.sv

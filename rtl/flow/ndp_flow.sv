@@ -27,88 +27,47 @@ module ndp_flow
 );
 
   // HASH TO SET PIPELINE
-  logic                                   hashed_valid;
-  logic                                   hashed_ready;
-  desc_t                                  hashed_desc;
-  logic      [        31:0]               hashed_hash;
+  logic                                    hashed_valid;
+  logic                                    hashed_ready;
+  desc_t                                   hashed_desc;
+  logic       [        31:0]               hashed_hash;
 
   // SET PIPELINE AND MSHR FILE
-  logic                                   tcp_to_tags;
-  logic                                   pin_to_tags;
-  logic                                   store_tcp_ready;
-  logic                                   replay_valid;
-  replay_t                                replay_req;
-  logic                                   replay_grant;
-  desc_t                                  replay_desc;
-  logic                                   install_valid;
-  install_t                               install_req;
-  logic                                   install_grant;
-  flow_key_t                              install_key;
-  logic      [   MSHRS-1:0]               mshr_valid;
-  logic      [   MSHRS-1:0][BUCKET_W-1:0] mshr_bucket;
-  logic      [   MSHRS-1:0]               mshr_walk;
-  logic      [   MSHRS-1:0]               mshr_reading;
-  logic                                   mshr_free_valid;
-  logic      [  MSHR_W-1:0]               mshr_free_idx;
-  logic                                   park_free_valid;
-  logic      [  PARK_W-1:0]               park_free_slot;
-  logic                                   park_en;
-  logic                                   park_new;
-  logic                                   park_ovf;
-  logic                                   replay_free;
-  logic                                   replay_ovf;
-  logic                                   ovf_busy;
-  logic                                   ovf_walk;
-  logic                                   alloc_en;
-  logic      [  MSHR_W-1:0]               park_mshr;
-  logic      [  PARK_W-1:0]               park_slot;
-  desc_t                                  park_desc;
-  logic      [BUCKET_W-1:0]               alloc_bucket;
-  logic      [    WAYS-1:0]               alloc_cached;
-  logic                                   replay_done;
-  logic                                   replay_repark;
-  logic      [  MSHR_W-1:0]               replay_mshr;
-  logic      [  PARK_W-1:0]               replay_slot;
-  flow_key_t                              replay_done_key;
-  logic                                   replay_done_syn;
-  logic                                   install_done;
-  logic                                   install_ok;
-  logic      [  MSHR_W-1:0]               install_mshr;
-  logic                                   evict_en;
-  logic      [BUCKET_W-1:0]               evict_bucket;
-  logic      [         1:0]               evict_dway;
-  logic                                   evict_dirty;
-  logic                                   pin_evt;
-  logic      [   SET_W-1:0]               pin_evt_set;
+  logic                                    tcp_to_tags;
+  logic                                    pin_to_tags;
+  logic                                    store_tcp_ready;
+  mshr_view_t                              mshr_view;
+  tags_out_t                               tags_out;
+  logic       [   MSHRS-1:0]               mshr_reading;
 
   // WRITE-BACK BUFFER
-  logic                                   wb_free_valid;
-  logic      [    WB_W-1:0]               wb_free_slot;
-  logic                                   wb_free_evt;
-  logic                                   wb_alloc_en;
-  wb_alloc_t                              wb_alloc;
-  logic      [WB_SLOTS-1:0]               wb_busy;
-  logic      [WB_SLOTS-1:0][BUCKET_W-1:0] wb_bucket;
-  logic                                   wb_rec_valid;
-  logic      [    WB_W-1:0]               wb_rec_slot;
-  tcp_ctx_t                               wb_rec_tcp;
-  scan_ctx_t                              wb_rec_scan;
+  logic                                    wb_free_valid;
+  logic       [    WB_W-1:0]               wb_free_slot;
+  logic                                    wb_free_evt;
+  logic                                    wb_alloc_en;
+  wb_alloc_t                               wb_alloc;
+  logic       [WB_SLOTS-1:0]               wb_busy;
+  logic       [WB_SLOTS-1:0][BUCKET_W-1:0] wb_bucket;
+  logic                                    wb_rec_valid;
+  logic       [    WB_W-1:0]               wb_rec_slot;
+  tcp_ctx_t                                wb_rec_tcp;
+  scan_ctx_t                               wb_rec_scan;
 
   // RECORD STORE
-  logic                                   cmd_valid;
-  cmd_t                                   cmd;
-  logic      [         2:0]               cmd_space;
-  logic                                   st_dirty_en;
-  logic      [ ENTRY_W-1:0]               st_dirty_entry;
-  logic                                   rec_re;
-  logic      [  MSHR_W-1:0]               rec_ridx;
-  logic      [RECORD_W-1:0]               rec_rdata;
+  logic                                    cmd_valid;
+  cmd_t                                    cmd;
+  logic       [         2:0]               cmd_space;
+  logic                                    st_dirty_en;
+  logic       [ ENTRY_W-1:0]               st_dirty_entry;
+  logic                                    rec_re;
+  logic       [  MSHR_W-1:0]               rec_ridx;
+  logic       [RECORD_W-1:0]               rec_rdata;
 
   // STATUS
-  logic                                   clear_inval;
-  logic                                   tags_idle;
-  logic                                   mshr_idle;
-  logic                                   store_idle;
+  logic                                    clear_inval;
+  logic                                    tags_idle;
+  logic                                    mshr_idle;
+  logic                                    store_idle;
 
   ndp_flow_hash u_hash (
       .clk      (clk),
@@ -131,148 +90,66 @@ module ndp_flow
   assign pin_to_tags  = pin_rel.valid && !tcp_wr.valid;
 
   ndp_flow_tags u_tags (
-      .clk            (clk),
-      .rst_n          (rst_n),
-      .bucket_log2    (cfg.bucket_log2),
-      .now            (now),
-      .new_valid      (hashed_valid),
-      .new_ready      (hashed_ready),
-      .new_desc       (hashed_desc),
-      .new_hash       (hashed_hash),
-      .tcp_valid      (tcp_to_tags),
-      .tcp_data       (tcp_wr.data),
-      .pin_valid      (pin_to_tags),
-      .pin_ready      (pin_rel.ready),
-      .pin_data       (pin_rel.data),
-      .reset_valid    (reset_cmd.valid),
-      .reset_ready    (reset_cmd.ready),
-      .reset_data     (reset_cmd.data),
-      .replay_valid   (replay_valid),
-      .replay_req     (replay_req),
-      .replay_grant   (replay_grant),
-      .replay_desc    (replay_desc),
-      .install_valid  (install_valid),
-      .install_req    (install_req),
-      .install_grant  (install_grant),
-      .install_key    (install_key),
-      .mshr_valid     (mshr_valid),
-      .mshr_bucket    (mshr_bucket),
-      .mshr_walk      (mshr_walk),
-      .mshr_free_valid(mshr_free_valid),
-      .mshr_free_idx  (mshr_free_idx),
-      .park_free_valid(park_free_valid),
-      .park_free_slot (park_free_slot),
-      .park_en        (park_en),
-      .park_new       (park_new),
-      .park_ovf       (park_ovf),
-      .ovf_busy       (ovf_busy),
-      .ovf_walk       (ovf_walk),
-      .replay_free    (replay_free),
-      .replay_ovf     (replay_ovf),
-      .alloc_en       (alloc_en),
-      .park_mshr      (park_mshr),
-      .park_slot      (park_slot),
-      .park_desc      (park_desc),
-      .alloc_bucket   (alloc_bucket),
-      .alloc_cached   (alloc_cached),
-      .replay_done    (replay_done),
-      .replay_repark  (replay_repark),
-      .replay_mshr    (replay_mshr),
-      .replay_slot    (replay_slot),
-      .replay_done_key(replay_done_key),
-      .replay_done_syn(replay_done_syn),
-      .install_done   (install_done),
-      .install_ok     (install_ok),
-      .install_mshr   (install_mshr),
-      .evict_en       (evict_en),
-      .evict_bucket   (evict_bucket),
-      .evict_dway     (evict_dway),
-      .evict_dirty    (evict_dirty),
-      .pin_evt        (pin_evt),
-      .pin_evt_set    (pin_evt_set),
-      .wb_free_valid  (wb_free_valid),
-      .wb_free_slot   (wb_free_slot),
-      .wb_alloc_en    (wb_alloc_en),
-      .wb_alloc       (wb_alloc),
-      .cmd_valid      (cmd_valid),
-      .cmd            (cmd),
-      .cmd_space      (cmd_space),
-      .st_dirty_en    (st_dirty_en),
-      .st_dirty_entry (st_dirty_entry),
-      .clear_inval    (clear_inval),
-      .idle           (tags_idle),
-      .hit_evt        (hit_evt),
-      .miss_evt       (miss_evt)
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .bucket_log2   (cfg.bucket_log2),
+      .now           (now),
+      .new_valid     (hashed_valid),
+      .new_ready     (hashed_ready),
+      .new_desc      (hashed_desc),
+      .new_hash      (hashed_hash),
+      .tcp_valid     (tcp_to_tags),
+      .tcp_data      (tcp_wr.data),
+      .pin_valid     (pin_to_tags),
+      .pin_ready     (pin_rel.ready),
+      .pin_data      (pin_rel.data),
+      .reset_valid   (reset_cmd.valid),
+      .reset_ready   (reset_cmd.ready),
+      .reset_data    (reset_cmd.data),
+      .from_mshr     (mshr_view),
+      .to_mshr       (tags_out),
+      .wb_free_valid (wb_free_valid),
+      .wb_free_slot  (wb_free_slot),
+      .wb_alloc_en   (wb_alloc_en),
+      .wb_alloc      (wb_alloc),
+      .cmd_valid     (cmd_valid),
+      .cmd           (cmd),
+      .cmd_space     (cmd_space),
+      .st_dirty_en   (st_dirty_en),
+      .st_dirty_entry(st_dirty_entry),
+      .clear_inval   (clear_inval),
+      .idle          (tags_idle),
+      .hit_evt       (hit_evt),
+      .miss_evt      (miss_evt)
   );
 
   ndp_flow_mshr u_mshr (
-      .clk            (clk),
-      .rst_n          (rst_n),
-      .cfg            (cfg),
-      .now            (now),
-      .mshr_valid     (mshr_valid),
-      .mshr_bucket    (mshr_bucket),
-      .mshr_walk      (mshr_walk),
-      .mshr_reading   (mshr_reading),
-      .mshr_free_valid(mshr_free_valid),
-      .mshr_free_idx  (mshr_free_idx),
-      .park_free_valid(park_free_valid),
-      .park_free_slot (park_free_slot),
-      .park_en        (park_en),
-      .park_new       (park_new),
-      .park_ovf       (park_ovf),
-      .ovf_busy       (ovf_busy),
-      .ovf_walk       (ovf_walk),
-      .replay_free    (replay_free),
-      .replay_ovf     (replay_ovf),
-      .alloc_en       (alloc_en),
-      .park_mshr      (park_mshr),
-      .park_slot      (park_slot),
-      .park_desc      (park_desc),
-      .alloc_bucket   (alloc_bucket),
-      .alloc_cached   (alloc_cached),
-      .replay_done    (replay_done),
-      .replay_repark  (replay_repark),
-      .replay_mshr    (replay_mshr),
-      .replay_slot    (replay_slot),
-      .replay_done_key(replay_done_key),
-      .replay_done_syn(replay_done_syn),
-      .install_done   (install_done),
-      .install_ok     (install_ok),
-      .install_mshr   (install_mshr),
-      .evict_en       (evict_en),
-      .evict_bucket   (evict_bucket),
-      .evict_dway     (evict_dway),
-      .evict_dirty    (evict_dirty),
-      .pin_evt        (pin_evt),
-      .pin_evt_set    (pin_evt_set),
-      .replay_valid   (replay_valid),
-      .replay_req     (replay_req),
-      .replay_grant   (replay_grant),
-      .replay_desc    (replay_desc),
-      .install_valid  (install_valid),
-      .install_req    (install_req),
-      .install_grant  (install_grant),
-      .install_key    (install_key),
-      .wb_busy        (wb_busy),
-      .wb_bucket      (wb_bucket),
-      .wb_free_evt    (wb_free_evt),
-      .rec_re         (rec_re),
-      .rec_ridx       (rec_ridx),
-      .rec_rdata      (rec_rdata),
-      .arvalid        (axi.arvalid),
-      .arready        (axi.arready),
-      .arid           (axi.arid),
-      .araddr         (axi.araddr),
-      .arlen          (axi.arlen),
-      .arsize         (axi.arsize),
-      .arburst        (axi.arburst),
-      .rvalid         (axi.rvalid),
-      .rid            (axi.rid),
-      .rdata          (axi.rdata),
-      .rlast          (axi.rlast),
-      .rready         (axi.rready),
-      .idle           (mshr_idle)
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .cfg         (cfg),
+      .now         (now),
+      .from_tags   (tags_out),
+      .to_tags     (mshr_view),
+      .mshr_reading(mshr_reading),
+      .wb_busy     (wb_busy),
+      .wb_bucket   (wb_bucket),
+      .wb_free_evt (wb_free_evt),
+      .rec_re      (rec_re),
+      .rec_ridx    (rec_ridx),
+      .rec_rdata   (rec_rdata),
+      .arvalid     (axi.arvalid),
+      .arready     (axi.arready),
+      .arid        (axi.arid),
+      .araddr      (axi.araddr),
+      .arlen       (axi.arlen),
+      .arsize      (axi.arsize),
+      .arburst     (axi.arburst),
+      .rvalid      (axi.rvalid),
+      .rid         (axi.rid),
+      .rdata       (axi.rdata),
+      .rlast       (axi.rlast),
+      .rready      (axi.rready),
+      .idle        (mshr_idle)
   );
 
   ndp_flow_store u_store (
@@ -316,7 +193,7 @@ module ndp_flow
       .busy        (wb_busy),
       .busy_bucket (wb_bucket),
       .mshr_reading(mshr_reading),
-      .mshr_bucket (mshr_bucket),
+      .mshr_bucket (mshr_view.bucket),
       .rec_valid   (wb_rec_valid),
       .rec_slot    (wb_rec_slot),
       .rec_tcp     (wb_rec_tcp),

@@ -1,4 +1,4 @@
-// Miss status holding registers, parked descriptors and the DRAM read side.
+// Miss status holding registers and the DRAM read side.
 module ndp_flow_mshr
   import ndp_pkg::*;
   import ndp_flow_pkg::*;
@@ -8,55 +8,10 @@ module ndp_flow_mshr
     input cfg_t              cfg,
     input logic [TIME_W-1:0] now,
 
-    // TABLE VIEW FOR THE SET PIPELINE
-    output logic [ MSHRS-1:0]               mshr_valid,
-    output logic [ MSHRS-1:0][BUCKET_W-1:0] mshr_bucket,
-    output logic [ MSHRS-1:0]               mshr_walk,
-    output logic [ MSHRS-1:0]               mshr_reading,     // bucket read in flight
-    output logic                            mshr_free_valid,
-    output logic [MSHR_W-1:0]               mshr_free_idx,
-    output logic                            park_free_valid,
-    output logic                            ovf_busy,
-    output logic                            ovf_walk,
-    output logic [PARK_W-1:0]               park_free_slot,
-
-    // OUTCOMES FROM THE SET PIPELINE
-    input logic                     park_en,
-    input logic                     park_new,
-    input logic                     park_ovf,
-    input logic                     alloc_en,
-    input logic      [  MSHR_W-1:0] park_mshr,
-    input logic      [  PARK_W-1:0] park_slot,
-    input desc_t                    park_desc,
-    input logic      [BUCKET_W-1:0] alloc_bucket,
-    input logic      [    WAYS-1:0] alloc_cached,
-    input logic                     replay_done,
-    input logic                     replay_repark,
-    input logic                     replay_free,
-    input logic                     replay_ovf,
-    input logic      [  MSHR_W-1:0] replay_mshr,
-    input logic      [  PARK_W-1:0] replay_slot,
-    input flow_key_t                replay_done_key,
-    input logic                     replay_done_syn,
-    input logic                     install_done,
-    input logic                     install_ok,
-    input logic      [  MSHR_W-1:0] install_mshr,
-    input logic                     evict_en,
-    input logic      [BUCKET_W-1:0] evict_bucket,
-    input logic      [         1:0] evict_dway,
-    input logic                     evict_dirty,
-    input logic                     pin_evt,
-    input logic      [   SET_W-1:0] pin_evt_set,
-
-    // REQUESTS TO THE SET PIPELINE
-    output logic      replay_valid,
-    output replay_t   replay_req,
-    input  logic      replay_grant,
-    output desc_t     replay_desc,
-    output logic      install_valid,
-    output install_t  install_req,
-    input  logic      install_grant,
-    output flow_key_t install_key,
+    // SET PIPELINE
+    input  tags_out_t              from_tags,
+    output mshr_view_t             to_tags,
+    output logic       [MSHRS-1:0] mshr_reading, // bucket read in flight
 
     // WRITE-BACK BUFFER
     input logic [WB_SLOTS-1:0]               wb_busy,
@@ -110,46 +65,47 @@ module ndp_flow_mshr
   } mshr_state_e;
 
   // PER MSHR
-  mshr_state_e                  state_q          [     MSHRS];
-  logic        [  BUCKET_W-1:0] bucket_q         [     MSHRS];
-  logic        [      WAYS-1:0] cached_q         [     MSHRS];
-  logic        [      WAYS-1:0] tried_q          [     MSHRS];
-  logic                         stale_q          [     MSHRS];
-  logic                         head_syn_q       [     MSHRS];
-  logic        [REST_KEY_W-1:0] key_rest_q       [     MSHRS];
-  logic        [           1:0] cand_q           [     MSHRS];
-  install_t                     install_q        [     MSHRS];
-  logic                         forced_q         [     MSHRS];
-  logic                         fresh_q          [     MSHRS];
-  logic                         pinned_q         [     MSHRS];
-  lk_status_e                   fstatus_q        [     MSHRS];
-  reason_e                      freason_q        [     MSHRS];
-  logic        [    PARK_W-1:0] head_q           [     MSHRS];
-  logic        [    PARK_W-1:0] tail_q           [     MSHRS];
-  logic        [   COUNT_W-1:0] count_q          [     MSHRS];
-  logic        [    PARK_W-1:0] next_head_q      [     MSHRS];
-  logic        [    PARK_W-1:0] next_tail_q      [     MSHRS];
-  logic        [   COUNT_W-1:0] next_count_q     [     MSHRS];
-  logic        [           1:0] inflight_q       [     MSHRS];
-  logic                         beat_q           [     MSHRS];
+  mshr_state_e                  state_q         [MSHRS];
+  logic        [  BUCKET_W-1:0] bucket_q        [MSHRS];
+  logic        [      WAYS-1:0] cached_q        [MSHRS];
+  logic        [      WAYS-1:0] tried_q         [MSHRS];
+  logic                         stale_q         [MSHRS];
+  logic                         head_syn_q      [MSHRS];
+  logic        [REST_KEY_W-1:0] key_rest_q      [MSHRS];
+  logic        [           1:0] cand_q          [MSHRS];
+  install_t                     install_q       [MSHRS];
+  logic                         forced_q        [MSHRS];
+  logic                         fresh_q         [MSHRS];
+  logic                         pinned_q        [MSHRS];
+  lk_status_e                   fstatus_q       [MSHRS];
+  reason_e                      freason_q       [MSHRS];
+  logic        [    PARK_W-1:0] head_q          [MSHRS];
+  logic        [    PARK_W-1:0] tail_q          [MSHRS];
+  logic        [   COUNT_W-1:0] count_q         [MSHRS];
+  logic        [    PARK_W-1:0] next_head_q     [MSHRS];
+  logic        [    PARK_W-1:0] next_tail_q     [MSHRS];
+  logic        [   COUNT_W-1:0] next_count_q    [MSHRS];
+  logic        [           1:0] inflight_q      [MSHRS];
+  logic                         beat_q          [MSHRS];
 
-  // PARK STORE LINKS
-  logic        [    PARK_W-1:0] park_next_q      [PARK_DEPTH];
-  logic        [PARK_DEPTH-1:0] park_free_q;
-  logic        [  BUCKET_W-1:0] park_bucket_q    [PARK_DEPTH];
+  // TABLE VIEW
+  logic        [     MSHRS-1:0] mshr_valid;
+  logic        [     MSHRS-1:0] mshr_walk;
+  logic                         mshr_free_valid;
+  logic        [    MSHR_W-1:0] mshr_free_idx;
+  logic                         replay_valid;
+  replay_t                      replay_req;
+  logic                         install_valid;
 
-  // OVERFLOW LIST STATE
-  logic                         ovf_walk_q;
-  logic        [    PARK_W-1:0] ovf_head_q;
-  logic        [    PARK_W-1:0] ovf_tail_q;
-  logic        [      PARK_W:0] ovf_count_q;
-  logic        [    PARK_W-1:0] ovf_next_head_q;
-  logic        [    PARK_W-1:0] ovf_next_tail_q;
-  logic        [      PARK_W:0] ovf_next_count_q;
-  logic        [           1:0] ovf_fly_q;
-  logic                         ovf_installing;
+  // PARK STORE AND OVERFLOW LIST
+  logic        [    PARK_W-1:0] walk_next;
+  logic                         ovf_busy;
+  logic                         ovf_walk;
   logic                         ovf_want;
-  logic                         ovf_start;
+  logic                         ovf_ready;
+  logic        [    PARK_W-1:0] ovf_head;
+  logic        [  BUCKET_W-1:0] ovf_bucket;
+  logic                         ovf_installing;
 
   // ARBITERS
   logic        [     MSHRS-1:0] walk_req;
@@ -187,20 +143,8 @@ module ndp_flow_mshr
   logic                         key_we;
   logic        [    MSHR_W-1:0] key_waddr;
   flow_key_t                    key_wdata;
-  logic                         wb_hit           [     MSHRS];
+  logic                         wb_hit          [MSHRS];
   logic        [     MSHRS-1:0] evict_stale;
-
-  // ENCODERS
-  function automatic logic [MSHR_W-1:0] enc_mshr(input logic [MSHRS-1:0] onehot);
-    logic [MSHR_W-1:0] idx;
-    idx = '0;
-    for (int m = 0; m < MSHRS; m++) begin
-      if (onehot[m]) begin
-        idx = MSHR_W'(m);
-      end
-    end
-    return idx;
-  endfunction
 
   // TABLE VIEW
   always_comb begin
@@ -208,7 +152,6 @@ module ndp_flow_mshr
     mshr_free_idx   = '0;
     for (int m = MSHRS - 1; m >= 0; m--) begin
       mshr_valid[m] = state_q[m] != M_IDLE;
-      mshr_bucket[m] = bucket_q[m];
       mshr_walk[m] = state_q[m] == M_WALK;
       mshr_reading[m] = state_q[m] == M_R_BUCKET;
       if (state_q[m] == M_IDLE) begin
@@ -216,21 +159,30 @@ module ndp_flow_mshr
         mshr_free_idx   = MSHR_W'(m);
       end
     end
-    park_free_valid = |park_free_q;
-    park_free_slot  = '0;
-    for (int p = PARK_DEPTH - 1; p >= 0; p--) begin
-      if (park_free_q[p]) begin
-        park_free_slot = PARK_W'(p);
-      end
-    end
   end
 
   assign idle = !(|mshr_valid) && !ovf_busy;
 
+  always_comb begin
+    for (int m = 0; m < MSHRS; m++) begin
+      to_tags.bucket[m] = bucket_q[m];
+    end
+  end
+
+  assign to_tags.valid         = mshr_valid;
+  assign to_tags.walk          = mshr_walk;
+  assign to_tags.free_valid    = mshr_free_valid;
+  assign to_tags.free_idx      = mshr_free_idx;
+  assign to_tags.ovf_busy      = ovf_busy;
+  assign to_tags.ovf_walk      = ovf_walk;
+  assign to_tags.replay_valid  = replay_valid;
+  assign to_tags.replay_req    = replay_req;
+  assign to_tags.install_valid = install_valid;
+
   // DIRTY EVICTIONS OF A BUCKET
   always_comb begin
     for (int m = 0; m < MSHRS; m++) begin
-      evict_stale[m] = evict_en && evict_dirty && evict_bucket == bucket_q[m];
+      evict_stale[m] = from_tags.evict_en && from_tags.evict_dirty && from_tags.evict_bucket == bucket_q[m];
     end
   end
 
@@ -262,7 +214,7 @@ module ndp_flow_mshr
       .clk    (clk),
       .rst_n  (rst_n),
       .req    (walk_req),
-      .advance(replay_grant && !ovf_walk_q),
+      .advance(from_tags.replay_grant && !ovf_walk),
       .grant  (walk_gnt)
   );
 
@@ -272,7 +224,7 @@ module ndp_flow_mshr
       .clk    (clk),
       .rst_n  (rst_n),
       .req    (inst_req),
-      .advance(install_grant),
+      .advance(from_tags.install_grant),
       .grant  (inst_gnt)
   );
 
@@ -296,10 +248,10 @@ module ndp_flow_mshr
       .grant  (ar_gnt)
   );
 
-  assign walk_idx  = enc_mshr(walk_gnt);
-  assign inst_idx  = enc_mshr(inst_gnt);
-  assign res_idx   = enc_mshr(res_gnt);
-  assign ar_idx    = enc_mshr(ar_gnt);
+  assign walk_idx  = MSHR_W'(onehot_index(64'(walk_gnt)));
+  assign inst_idx  = MSHR_W'(onehot_index(64'(inst_gnt)));
+  assign res_idx   = MSHR_W'(onehot_index(64'(res_gnt)));
+  assign ar_idx    = MSHR_W'(onehot_index(64'(ar_gnt)));
   assign res_start = |res_req;
 
   // The overflow list replays alone: no MSHR walks or installs meanwhile.
@@ -314,43 +266,62 @@ module ndp_flow_mshr
     replay_req.pinned = pinned_q[walk_idx];
     replay_req.status = fstatus_q[walk_idx];
     replay_req.reason = freason_q[walk_idx];
-    if (ovf_walk_q) begin
-      replay_valid        = ovf_count_q != '0;
+    if (ovf_walk) begin
+      replay_valid        = ovf_ready;
       replay_req          = '0;
-      replay_req.bucket   = park_bucket_q[ovf_head_q];
-      replay_req.slot     = ovf_head_q;
+      replay_req.bucket   = ovf_bucket;
+      replay_req.slot     = ovf_head;
       replay_req.overflow = 1'b1;
     end
   end
 
-  assign install_valid = |inst_req && !ovf_walk_q && !ovf_want;
-  assign install_req   = install_q[inst_idx];
+  assign install_valid = |inst_req && !ovf_walk && !ovf_want;
+  assign to_tags.install_req = install_q[inst_idx];
 
   // PARKED DESCRIPTORS
-  ndp_ram_1r1w #(
-      .WIDTH($bits(desc_t)),
-      .DEPTH(PARK_DEPTH)
-  ) u_park_ram (
-      .clk  (clk),
-      .we   (park_en && park_new),
-      .waddr(park_slot),
-      .wdata(park_desc),
-      .re   (replay_grant),
-      .raddr(ovf_walk_q ? ovf_head_q : head_q[walk_idx]),
-      .rdata(replay_desc)
+  always_comb begin
+    ovf_installing = 1'b0;
+    for (int m = 0; m < MSHRS; m++) begin
+      if (state_q[m] == M_INSTALLING) begin
+        ovf_installing = 1'b1;
+      end
+    end
+  end
+
+  ndp_flow_park u_park (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .from_tags       (from_tags),
+      .walk_join       (count_q[from_tags.park_mshr] != '0 && !from_tags.alloc_en),
+      .walk_join_tail  (tail_q[from_tags.park_mshr]),
+      .walk_repark     (next_count_q[from_tags.replay_mshr] != '0),
+      .walk_repark_tail(next_tail_q[from_tags.replay_mshr]),
+      .walk_head       (head_q[walk_idx]),
+      .walk_next       (walk_next),
+      .mshr_free       (mshr_free_valid),
+      .mshr_busy       (|mshr_walk || ovf_installing),
+      .free_valid      (to_tags.park_free_valid),
+      .free_slot       (to_tags.park_free_slot),
+      .replay_desc     (to_tags.replay_desc),
+      .ovf_busy        (ovf_busy),
+      .ovf_walk        (ovf_walk),
+      .ovf_want        (ovf_want),
+      .ovf_ready       (ovf_ready),
+      .ovf_head        (ovf_head),
+      .ovf_bucket      (ovf_bucket)
   );
 
   // RESOLUTION KEYS, one copy for the resolver and one for installs
   always_comb begin
     key_we    = 1'b0;
-    key_waddr = park_mshr;
-    key_wdata = park_desc.key;
-    if (alloc_en) begin
+    key_waddr = from_tags.park_mshr;
+    key_wdata = from_tags.park_desc.key;
+    if (from_tags.alloc_en) begin
       key_we = 1'b1;
-    end else if (replay_repark && !replay_ovf && next_count_q[replay_mshr] == '0) begin
+    end else if (from_tags.replay_repark && !from_tags.replay_ovf && next_count_q[from_tags.replay_mshr] == '0) begin
       key_we    = 1'b1;
-      key_waddr = replay_mshr;
-      key_wdata = replay_done_key;
+      key_waddr = from_tags.replay_mshr;
+      key_wdata = from_tags.replay_key;
     end
   end
 
@@ -362,9 +333,9 @@ module ndp_flow_mshr
       .we   (key_we),
       .waddr(key_waddr),
       .wdata(key_wdata),
-      .re   (install_grant),
+      .re   (from_tags.install_grant),
       .raddr(inst_idx),
-      .rdata(install_key)
+      .rdata(to_tags.install_key)
   );
 
   // BUCKET COPIES AND FILLED RECORDS
@@ -464,110 +435,6 @@ module ndp_flow_mshr
   assign arsize  = 3'd6;
   assign arburst = 2'b01;
 
-  // PARK LINKS
-  always_ff @(posedge clk) begin
-    if (park_en && park_ovf && ovf_count_q != '0) begin
-      park_next_q[ovf_tail_q] <= park_slot;
-    end
-    if (park_en && !park_ovf && count_q[park_mshr] != '0 && !alloc_en) begin
-      park_next_q[tail_q[park_mshr]] <= park_slot;
-    end
-    if (replay_repark && replay_ovf && ovf_next_count_q != '0) begin
-      park_next_q[ovf_next_tail_q] <= replay_slot;
-    end
-    if (replay_repark && !replay_ovf && next_count_q[replay_mshr] != '0) begin
-      park_next_q[next_tail_q[replay_mshr]] <= replay_slot;
-    end
-    if (park_en && park_new) begin
-      park_bucket_q[park_slot] <= alloc_bucket;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      park_free_q <= '1;
-    end else begin
-      if (park_en && park_new) begin
-        park_free_q[park_slot] <= 1'b0;
-      end
-      if (replay_free) begin
-        park_free_q[replay_slot] <= 1'b1;
-      end
-    end
-  end
-
-  // OVERFLOW LIST
-  // Misses that found no MSHR wait here in arrival order. The list replays
-  // once an MSHR is free and every MSHR walk has ended, and the misses it
-  // cannot place go to a second list that becomes the list after the walk.
-  always_comb begin
-    ovf_installing = 1'b0;
-    for (int m = 0; m < MSHRS; m++) begin
-      if (state_q[m] == M_INSTALLING) begin
-        ovf_installing = 1'b1;
-      end
-    end
-  end
-
-  assign ovf_want  = ovf_count_q != '0 && mshr_free_valid;
-  assign ovf_start = ovf_want && !ovf_walk_q && !(|mshr_walk) && !ovf_installing;
-  assign ovf_busy  = ovf_count_q != '0 || ovf_next_count_q != '0 || ovf_walk_q;
-  assign ovf_walk  = ovf_walk_q;
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      ovf_walk_q       <= 1'b0;
-      ovf_count_q      <= '0;
-      ovf_next_count_q <= '0;
-      ovf_fly_q        <= '0;
-    end else begin
-      logic [COUNT_W-1:0] cnt;
-      logic [COUNT_W-1:0] ncnt;
-      logic [        1:0] fly;
-      logic               popped;
-      logic               returned;
-      cnt      = ovf_count_q;
-      ncnt     = ovf_next_count_q;
-      fly      = ovf_fly_q;
-      popped   = replay_grant && ovf_walk_q;
-      returned = replay_done && replay_ovf;
-      if (park_en && park_ovf) begin
-        if (cnt == '0) begin
-          ovf_head_q <= park_slot;
-        end
-        ovf_tail_q <= park_slot;
-        cnt = cnt + COUNT_W'(1);
-      end
-      if (popped) begin
-        ovf_head_q <= park_next_q[ovf_head_q];
-        cnt = cnt - COUNT_W'(1);
-      end
-      fly = fly + 2'(popped) - 2'(returned);
-      if (returned && replay_repark) begin
-        if (ncnt == '0) begin
-          ovf_next_head_q <= replay_slot;
-        end
-        ovf_next_tail_q <= replay_slot;
-        ncnt = ncnt + COUNT_W'(1);
-      end
-      if (ovf_start) begin
-        ovf_walk_q <= 1'b1;
-      end else if (ovf_walk_q && cnt == '0 && fly == '0) begin
-        ovf_walk_q <= 1'b0;
-        if (ncnt != '0) begin
-          ovf_head_q <= (returned && replay_repark && ovf_next_count_q == '0) ? replay_slot
-                                                                            : ovf_next_head_q;
-          ovf_tail_q <= (returned && replay_repark) ? replay_slot : ovf_next_tail_q;
-          cnt  = ncnt;
-          ncnt = '0;
-        end
-      end
-      ovf_count_q      <= cnt;
-      ovf_next_count_q <= ncnt;
-      ovf_fly_q        <= fly;
-    end
-  end
-
   // MSHR STATE
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -592,40 +459,40 @@ module ndp_flow_mshr
         logic        [        1:0] fly;
         logic                      popped;
         logic                      returned;
-        st       = state_q[m];
-        cnt      = count_q[m];
-        ncnt     = next_count_q[m];
-        fly      = inflight_q[m];
-        popped   = replay_grant && !ovf_walk_q && walk_idx == MSHR_W'(m);
-        returned = replay_done && !replay_ovf && replay_mshr == MSHR_W'(m);
+        st = state_q[m];
+        cnt = count_q[m];
+        ncnt = next_count_q[m];
+        fly = inflight_q[m];
+        popped = from_tags.replay_grant && !ovf_walk && walk_idx == MSHR_W'(m);
+        returned = from_tags.replay_done && !from_tags.replay_ovf && from_tags.replay_mshr == MSHR_W'(m);
 
         // allocation and parking
-        if (alloc_en && park_mshr == MSHR_W'(m)) begin
+        if (from_tags.alloc_en && from_tags.park_mshr == MSHR_W'(m)) begin
           st = M_WAIT_WB;
-          bucket_q[m] <= alloc_bucket;
-          cached_q[m] <= alloc_cached;
+          bucket_q[m] <= from_tags.alloc_bucket;
+          cached_q[m] <= from_tags.alloc_cached;
           tried_q[m]  <= '0;
           stale_q[m]  <= 1'b0;
           forced_q[m] <= 1'b0;
           fresh_q[m]  <= 1'b0;
-          head_q[m]   <= park_slot;
+          head_q[m]   <= from_tags.park_slot;
           cnt  = '0;
           ncnt = '0;
-          head_syn_q[m] <= park_desc.flags[TCP_SYN] && !park_desc.flags[TCP_ACK];
-          key_rest_q[m] <= park_desc.key[KEY_W-1:TAG_KEY_W];
+          head_syn_q[m] <= from_tags.park_desc.flags[TCP_SYN] && !from_tags.park_desc.flags[TCP_ACK];
+          key_rest_q[m] <= from_tags.park_desc.key[KEY_W-1:TAG_KEY_W];
         end
-        if (park_en && !park_ovf && park_mshr == MSHR_W'(m)) begin
+        if (from_tags.park_en && !from_tags.park_ovf && from_tags.park_mshr == MSHR_W'(m)) begin
           if (cnt == '0) begin
-            head_q[m] <= park_slot;
+            head_q[m] <= from_tags.park_slot;
           end
-          tail_q[m] <= park_slot;
+          tail_q[m] <= from_tags.park_slot;
           cnt = cnt + COUNT_W'(1);
         end
 
         // evictions of this bucket's ways
-        if (evict_en && st != M_IDLE && evict_bucket == bucket_q[m]) begin
-          cached_q[m][evict_dway] <= 1'b0;
-          if (evict_dirty) begin
+        if (from_tags.evict_en && st != M_IDLE && from_tags.evict_bucket == bucket_q[m]) begin
+          cached_q[m][from_tags.evict_dway] <= 1'b0;
+          if (from_tags.evict_dirty) begin
             stale_q[m] <= 1'b1;
           end
         end
@@ -712,13 +579,13 @@ module ndp_flow_mshr
             end
           end
           M_INSTALL: begin
-            if (install_grant && inst_idx == MSHR_W'(m)) begin
+            if (from_tags.install_grant && inst_idx == MSHR_W'(m)) begin
               st = M_INSTALLING;
             end
           end
           M_INSTALLING: begin
-            if (install_done && install_mshr == MSHR_W'(m)) begin
-              if (install_ok) begin
+            if (from_tags.install_done && from_tags.install_mshr == MSHR_W'(m)) begin
+              if (from_tags.install_ok) begin
                 st = M_WALK;
                 pinned_q[m] <= 1'b1;
                 cached_q[m][install_q[m].dway] <= 1'b1;
@@ -728,26 +595,26 @@ module ndp_flow_mshr
             end
           end
           M_WAIT_VICTIM: begin
-            if ((pin_evt && pin_evt_set == bucket_q[m][SET_W-1:0]) || wb_free_evt) begin
+            if ((from_tags.pin_evt && from_tags.pin_evt_set == bucket_q[m][SET_W-1:0]) || wb_free_evt) begin
               st = M_INSTALL;
             end
           end
           M_WALK: begin
             if (popped) begin
-              head_q[m]   <= park_next_q[head_q[m]];
+              head_q[m]   <= walk_next;
               forced_q[m] <= 1'b0;
               fresh_q[m]  <= 1'b0;
               pinned_q[m] <= 1'b0;
               cnt = cnt - COUNT_W'(1);
             end
             fly = fly + 2'(popped) - 2'(returned);
-            if (returned && replay_repark) begin
+            if (returned && from_tags.replay_repark) begin
               if (ncnt == '0) begin
-                next_head_q[m] <= replay_slot;
-                head_syn_q[m]  <= replay_done_syn;
-                key_rest_q[m]  <= replay_done_key[KEY_W-1:TAG_KEY_W];
+                next_head_q[m] <= from_tags.replay_slot;
+                head_syn_q[m]  <= from_tags.replay_syn;
+                key_rest_q[m]  <= from_tags.replay_key[KEY_W-1:TAG_KEY_W];
               end
-              next_tail_q[m] <= replay_slot;
+              next_tail_q[m] <= from_tags.replay_slot;
               ncnt = ncnt + COUNT_W'(1);
             end
             // walk done: the reparked list is the next resolution
@@ -757,9 +624,9 @@ module ndp_flow_mshr
                 st = M_IDLE;
               end else begin
                 st = (stale_q[m] || evict_stale[m]) ? M_WAIT_WB : M_RESOLVE;
-                head_q[m] <= (returned && replay_repark && next_count_q[m] == '0)
-                             ? replay_slot : next_head_q[m];
-                tail_q[m] <= (returned && replay_repark) ? replay_slot : next_tail_q[m];
+                head_q[m] <= (returned && from_tags.replay_repark && next_count_q[m] == '0)
+                             ? from_tags.replay_slot : next_head_q[m];
+                tail_q[m] <= (returned && from_tags.replay_repark) ? from_tags.replay_slot : next_tail_q[m];
                 cnt  = ncnt;
                 ncnt = '0;
               end

@@ -73,6 +73,57 @@ package ndp_flow_pkg;
     reason_e             reason;
   } replay_t;
 
+  // MSHR FILE TO SET PIPELINE
+  typedef struct packed {
+    logic [MSHRS-1:0]               valid;
+    logic [MSHRS-1:0][BUCKET_W-1:0] bucket;
+    logic [MSHRS-1:0]               walk;
+    logic                           free_valid;
+    logic [MSHR_W-1:0]              free_idx;
+    logic                           park_free_valid;
+    logic [PARK_W-1:0]              park_free_slot;
+    logic                           ovf_busy;
+    logic                           ovf_walk;
+    logic                           replay_valid;
+    replay_t                        replay_req;
+    desc_t                          replay_desc;      // cycle after the grant
+    logic                           install_valid;
+    install_t                       install_req;
+    flow_key_t                      install_key;      // cycle after the grant
+  } mshr_view_t;
+
+  // SET PIPELINE TO MSHR FILE
+  typedef struct packed {
+    logic                replay_grant;
+    logic                install_grant;
+    logic                park_en;        // lookup parked on a list
+    logic                park_new;       // in a slot taken now
+    logic                park_ovf;       // on the overflow list
+    logic                alloc_en;       // and took a fresh MSHR
+    logic [MSHR_W-1:0]   park_mshr;
+    logic [PARK_W-1:0]   park_slot;
+    desc_t               park_desc;
+    logic [BUCKET_W-1:0] alloc_bucket;
+    logic [WAYS-1:0]     alloc_cached;
+    logic                replay_done;    // replay left the pipeline
+    logic                replay_repark;  // and parks again
+    logic                replay_free;    // and frees its slot
+    logic                replay_ovf;
+    logic [MSHR_W-1:0]   replay_mshr;
+    logic [PARK_W-1:0]   replay_slot;
+    flow_key_t           replay_key;
+    logic                replay_syn;
+    logic                install_done;
+    logic                install_ok;
+    logic [MSHR_W-1:0]   install_mshr;
+    logic                evict_en;
+    logic [BUCKET_W-1:0] evict_bucket;
+    logic [1:0]          evict_dway;
+    logic                evict_dirty;
+    logic                pin_evt;
+    logic [SET_W-1:0]    pin_evt_set;
+  } tags_out_t;
+
   // RECORD STORE COMMAND
   typedef struct packed {
     logic                  fill;

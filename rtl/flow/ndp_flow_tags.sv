@@ -24,54 +24,9 @@ module ndp_flow_tags
     output logic       reset_ready,
     input  reset_cmd_t reset_data,
 
-    // MSHR REQUESTS
-    input  logic      replay_valid,
-    input  replay_t   replay_req,
-    output logic      replay_grant,
-    input  desc_t     replay_desc,    // cycle after the grant
-    input  logic      install_valid,
-    input  install_t  install_req,
-    output logic      install_grant,
-    input  flow_key_t install_key,    // cycle after the grant
-
-    // MSHR TABLE
-    input logic [ MSHRS-1:0]               mshr_valid,
-    input logic [ MSHRS-1:0][BUCKET_W-1:0] mshr_bucket,
-    input logic [ MSHRS-1:0]               mshr_walk,
-    input logic                            mshr_free_valid,
-    input logic [MSHR_W-1:0]               mshr_free_idx,
-    input logic                            park_free_valid,
-    input logic                            ovf_busy,
-    input logic                            ovf_walk,
-    input logic [PARK_W-1:0]               park_free_slot,
-
-    // OUTCOMES TO THE MSHR FILE
-    output logic                     park_en,          // lookup parked on a list
-    output logic                     park_new,         // in a slot taken now
-    output logic                     park_ovf,         // on the overflow list
-    output logic                     alloc_en,         // and took a fresh MSHR
-    output logic      [  MSHR_W-1:0] park_mshr,
-    output logic      [  PARK_W-1:0] park_slot,
-    output desc_t                    park_desc,
-    output logic      [BUCKET_W-1:0] alloc_bucket,
-    output logic      [    WAYS-1:0] alloc_cached,
-    output logic                     replay_done,      // replay left the pipeline
-    output logic                     replay_repark,    // and parks again
-    output logic                     replay_free,      // and frees its slot
-    output logic                     replay_ovf,
-    output logic      [  MSHR_W-1:0] replay_mshr,
-    output logic      [  PARK_W-1:0] replay_slot,
-    output flow_key_t                replay_done_key,
-    output logic                     replay_done_syn,
-    output logic                     install_done,
-    output logic                     install_ok,
-    output logic      [  MSHR_W-1:0] install_mshr,
-    output logic                     evict_en,
-    output logic      [BUCKET_W-1:0] evict_bucket,
-    output logic      [         1:0] evict_dway,
-    output logic                     evict_dirty,
-    output logic                     pin_evt,
-    output logic      [   SET_W-1:0] pin_evt_set,
+    // MSHR FILE
+    input  mshr_view_t from_mshr,
+    output tags_out_t  to_mshr,
 
     // WRITE-BACK BUFFER
     input  logic                 wb_free_valid,
@@ -127,8 +82,8 @@ module ndp_flow_tags
   // NEW LOOKUP WINDOW
   // Lookups leave the window only when they commit, so a lookup that cannot
   // proceed is issued again in order together with every younger lookup.
-  desc_t                     window_desc         [ NEW_DEPTH];
-  logic      [         31:0] window_hash         [ NEW_DEPTH];
+  desc_t                     window_desc         [NEW_DEPTH];
+  logic      [         31:0] window_hash         [NEW_DEPTH];
   logic      [NEW_PTR_W-1:0] window_wr;
   logic      [NEW_PTR_W-1:0] window_issue;
   logic      [NEW_PTR_W-1:0] window_head;
@@ -149,22 +104,12 @@ module ndp_flow_tags
   logic      [ BUCKET_W-1:0] sel_bucket;
 
   // ARRAYS
-  logic      [     WAYS-1:0] valid_q             [CACHE_SETS];
-  logic      [     WAYS-1:0] dirty_q             [CACHE_SETS];
   logic                      tag_re;
   logic                      meta_re;
-  set_tag_t                  tag_rdata;
-  set_meta_t                 meta_rdata;
   logic                      tag_we;
   set_tag_t                  tag_wdata;
   logic                      meta_we;
   set_meta_t                 meta_wdata;
-  logic                      tag_we_prev;
-  logic      [    SET_W-1:0] tag_waddr_prev;
-  set_tag_t                  tag_wdata_prev;
-  logic                      meta_we_prev;
-  logic      [    SET_W-1:0] meta_waddr_prev;
-  set_meta_t                 meta_wdata_prev;
 
   // STAGE 1 AND 2 DATA
   set_tag_t                  stage1_tag;
@@ -203,6 +148,20 @@ module ndp_flow_tags
   set_tag_t                  tag_next;
   logic      [  ENTRY_W-1:0] stage2_entry;
 
+  // OUTCOMES
+  logic                      replay_grant;
+  logic                      install_grant;
+  logic                      park_en;
+  logic                      park_new;
+  logic                      park_ovf;
+  logic                      alloc_en;
+  logic      [   MSHR_W-1:0] park_mshr;
+  logic      [   PARK_W-1:0] park_slot;
+  logic      [     WAYS-1:0] alloc_cached;
+  logic                      replay_repark;
+  logic                      replay_free;
+  logic                      evict_en;
+
   // ISSUE
   assign bucket_mask = ~({BUCKET_W{1'b1}} << bucket_log2);
   assign new_ready = (window_wr - window_head) != NEW_PTR_W'(NEW_DEPTH);
@@ -235,18 +194,18 @@ module ndp_flow_tags
       sel.pin   = pin_data;
       sel.set   = pin_data.entry[ENTRY_W-1:2];
       sel.way   = pin_data.entry[1:0];
-    end else if (replay_valid && sel_producer) begin
+    end else if (from_mshr.replay_valid && sel_producer) begin
       replay_grant = 1'b1;
       sel.op       = OP_REPLAY;
-      sel.replay   = replay_req;
-      sel.bucket   = replay_req.bucket;
-      sel.set      = replay_req.bucket[SET_W-1:0];
-    end else if (install_valid && sel_producer) begin
+      sel.replay   = from_mshr.replay_req;
+      sel.bucket   = from_mshr.replay_req.bucket;
+      sel.set      = from_mshr.replay_req.bucket[SET_W-1:0];
+    end else if (from_mshr.install_valid && sel_producer) begin
       install_grant = 1'b1;
       sel.op        = OP_INSTALL;
-      sel.install   = install_req;
-      sel.bucket    = install_req.bucket;
-      sel.set       = install_req.bucket[SET_W-1:0];
+      sel.install   = from_mshr.install_req;
+      sel.bucket    = from_mshr.install_req.bucket;
+      sel.set       = from_mshr.install_req.bucket[SET_W-1:0];
     end else if (reset_valid && sel_producer) begin
       reset_ready = 1'b1;
       sel.op      = OP_RESET;
@@ -331,106 +290,53 @@ module ndp_flow_tags
     stage2_meta        <= stage1_meta;
     stage2_match       <= stage1_match;
     stage2_cam         <= stage1_cam;
-    stage2_install_key <= install_key;
+    stage2_install_key <= from_mshr.install_key;
     set_valid          <= stage1_valid;
     set_dirty          <= stage1_dirty;
   end
 
   // TAG AND META ARRAYS
-  ndp_ram_1r1w #(
-      .WIDTH($bits(set_tag_t)),
-      .DEPTH(CACHE_SETS)
-  ) u_tag_ram (
-      .clk  (clk),
-      .we   (tag_we),
-      .waddr(stage2.set),
-      .wdata(tag_wdata),
-      .re   (tag_re),
-      .raddr(sel.set),
-      .rdata(tag_rdata)
+  ndp_flow_arrays u_arrays (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .tag_re      (tag_re),
+      .meta_re     (meta_re),
+      .raddr       (sel.set),
+      .compare_set (stage1.set),
+      .tag         (stage1_tag),
+      .meta        (stage1_meta),
+      .valid       (stage1_valid),
+      .dirty       (stage1_dirty),
+      .tag_we      (tag_we),
+      .meta_we     (meta_we),
+      .waddr       (stage2.set),
+      .tag_wdata   (tag_wdata),
+      .meta_wdata  (meta_wdata),
+      .fill_en     (install_take),
+      .fill_set    (stage2.set),
+      .fill_way    (victim),
+      .fill_dirty  (stage2.install.kind != FILL_FOUND),
+      .retire_en   (1'b0),
+      .retire_set  (stage2.set),
+      .retire_way  (stage2.way),
+      .mark_a_en   (tcp_valid && (tcp_data.ctx_en || tcp_data.state_en)),
+      .mark_a_entry(tcp_data.entry),
+      .mark_b_en   (st_dirty_en),
+      .mark_b_entry(st_dirty_entry),
+      .clear       (clear_inval)
   );
 
-  ndp_ram_1r1w #(
-      .WIDTH($bits(set_meta_t)),
-      .DEPTH(CACHE_SETS)
-  ) u_meta_ram (
-      .clk  (clk),
-      .we   (meta_we),
-      .waddr(stage2.set),
-      .wdata(meta_wdata),
-      .re   (meta_re),
-      .raddr(sel.set),
-      .rdata(meta_rdata)
-  );
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      tag_we_prev  <= 1'b0;
-      meta_we_prev <= 1'b0;
-    end else begin
-      tag_we_prev  <= tag_we;
-      meta_we_prev <= meta_we;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    tag_waddr_prev  <= stage2.set;
-    tag_wdata_prev  <= tag_wdata;
-    meta_waddr_prev <= stage2.set;
-    meta_wdata_prev <= meta_wdata;
-  end
-
-  // STAGE 1: BYPASS AND COMPARE
-  // The arrays return the word as it was two writes ago, so the write of this
-  // cycle and of the previous cycle are merged here.
-  always_comb begin
-    stage1_tag = tag_rdata;
-    if (tag_we_prev && tag_waddr_prev == stage1.set) begin
-      stage1_tag = tag_wdata_prev;
-    end
-    if (tag_we && stage2.set == stage1.set) begin
-      stage1_tag = tag_wdata;
-    end
-    stage1_meta = meta_rdata;
-    if (meta_we_prev && meta_waddr_prev == stage1.set) begin
-      stage1_meta = meta_wdata_prev;
-    end
-    if (meta_we && stage2.set == stage1.set) begin
-      stage1_meta = meta_wdata;
-    end
-  end
-
-  assign stage1_desc = (stage1.op == OP_REPLAY) ? replay_desc : stage1.desc;
-
-  // valid and dirty bits as they will be after this cycle's updates
-  always_comb begin
-    stage1_valid = valid_q[stage1.set];
-    stage1_dirty = dirty_q[stage1.set];
-    if (install_take && stage2.set == stage1.set) begin
-      stage1_valid[victim] = 1'b1;
-      stage1_dirty[victim] = stage2.install.kind != FILL_FOUND;
-    end
-    if (tcp_valid && (tcp_data.ctx_en || tcp_data.state_en) &&
-        tcp_data.entry[ENTRY_W-1:2] == stage1.set) begin
-      stage1_dirty[tcp_data.entry[1:0]] = 1'b1;
-    end
-    if (st_dirty_en && st_dirty_entry[ENTRY_W-1:2] == stage1.set) begin
-      stage1_dirty[st_dirty_entry[1:0]] = 1'b1;
-    end
-    if (clear_inval) begin
-      stage1_valid = '0;
-      stage1_dirty = '0;
-    end
-  end
+  // STAGE 1: COMPARE
+  assign stage1_desc = (stage1.op == OP_REPLAY) ? from_mshr.replay_desc : stage1.desc;
 
   always_comb begin
     for (int w = 0; w < WAYS; w++) begin
       stage1_match[w] = stage1_tag.way[w].key == stage1_desc.key;
     end
     for (int m = 0; m < MSHRS; m++) begin
-      stage1_cam[m] = mshr_valid[m] && mshr_bucket[m] == stage1.bucket;
+      stage1_cam[m] = from_mshr.valid[m] && from_mshr.bucket[m] == stage1.bucket;
     end
-    if (alloc_en && alloc_bucket == stage1.bucket) begin
+    if (alloc_en && stage2.bucket == stage1.bucket) begin
       stage1_cam[park_mshr] = 1'b1;
     end
   end
@@ -439,19 +345,13 @@ module ndp_flow_tags
   assign hit_vec      = set_valid & stage2_match;
   assign hit          = |hit_vec;
   assign hit_way      = first_way(hit_vec);
-  assign cam_live     = stage2_cam & mshr_valid;
+  assign cam_live     = stage2_cam & from_mshr.valid;
   assign has_mshr     = |cam_live;
-  assign walking      = |(cam_live & mshr_walk);
+  assign walking      = |(cam_live & from_mshr.walk);
   assign stage2_entry = {stage2.set, stage2.way};
 
-  always_comb begin
-    cam_idx = '0;
-    for (int m = 0; m < MSHRS; m++) begin
-      if (cam_live[m]) begin
-        cam_idx = MSHR_W'(m);
-      end
-    end
-  end
+  // one MSHR a bucket
+  assign cam_idx      = MSHR_W'(onehot_index(64'(cam_live)));
 
   // VICTIM
   always_comb begin
@@ -491,25 +391,25 @@ module ndp_flow_tags
     park_ovf      = 1'b0;
     alloc_en      = 1'b0;
     park_mshr     = cam_idx;
-    park_slot     = park_free_slot;
+    park_slot     = from_mshr.park_free_slot;
     replay_repark = 1'b0;
     replay_free   = 1'b0;
     if (stage2.op == OP_NEW && !stage2_kill) begin
-      if (ovf_walk || (has_mshr && walking)) begin
+      if (from_mshr.ovf_walk || (has_mshr && walking)) begin
         retry = 1'b1;
       end else if (hit) begin
         commit_new = 1'b1;
-      end else if (!park_free_valid) begin
+      end else if (!from_mshr.park_free_valid) begin
         retry = 1'b1;
       end else begin
         commit_new = 1'b1;
         park_en    = 1'b1;
         park_new   = 1'b1;
-        if (!has_mshr && (ovf_busy || !mshr_free_valid)) begin
+        if (!has_mshr && (from_mshr.ovf_busy || !from_mshr.free_valid)) begin
           park_ovf = 1'b1;
         end else if (!has_mshr) begin
           alloc_en  = 1'b1;
-          park_mshr = mshr_free_idx;
+          park_mshr = from_mshr.free_idx;
         end
       end
     end
@@ -521,18 +421,15 @@ module ndp_flow_tags
         replay_repark = 1'b1;
       end else if (has_mshr) begin
         park_en = 1'b1;
-      end else if (mshr_free_valid) begin
+      end else if (from_mshr.free_valid) begin
         park_en   = 1'b1;
         alloc_en  = 1'b1;
-        park_mshr = mshr_free_idx;
+        park_mshr = from_mshr.free_idx;
       end else begin
         replay_repark = 1'b1;
       end
     end
   end
-
-  assign park_desc    = stage2.desc;
-  assign alloc_bucket = stage2.bucket;
 
   always_comb begin
     for (int w = 0; w < WAYS; w++) begin
@@ -545,22 +442,36 @@ module ndp_flow_tags
     end
   end
 
-  // REPLAY AND INSTALL OUTCOME
-  assign replay_done = stage2.op == OP_REPLAY;
-  assign replay_ovf = stage2.replay.overflow;
-  assign replay_mshr = stage2.replay.mshr;
-  assign replay_slot = stage2.replay.slot;
-  assign replay_done_key = stage2.desc.key;
-  assign replay_done_syn = stage2.desc.flags[TCP_SYN] && !stage2.desc.flags[TCP_ACK];
-  assign install_done = stage2.op == OP_INSTALL;
-  assign install_ok = install_take;
-  assign install_mshr = stage2.install.mshr;
+  // OUTCOMES TO THE MSHR FILE
   assign evict_en = install_take && victim_valid;
-  assign evict_bucket = stage2_tag.way[victim].bucket;
-  assign evict_dway = stage2_tag.way[victim].dway;
-  assign evict_dirty = victim_dirty;
-  assign pin_evt = (stage2.op == OP_PIN_REL) || (stage2.op == OP_TCP_WR && stage2.tcp.unpin);
-  assign pin_evt_set = stage2.set;
+  assign to_mshr.replay_grant = replay_grant;
+  assign to_mshr.install_grant = install_grant;
+  assign to_mshr.park_en = park_en;
+  assign to_mshr.park_new = park_new;
+  assign to_mshr.park_ovf = park_ovf;
+  assign to_mshr.alloc_en = alloc_en;
+  assign to_mshr.park_mshr = park_mshr;
+  assign to_mshr.park_slot = park_slot;
+  assign to_mshr.park_desc = stage2.desc;
+  assign to_mshr.alloc_bucket = stage2.bucket;
+  assign to_mshr.alloc_cached = alloc_cached;
+  assign to_mshr.replay_done = stage2.op == OP_REPLAY;
+  assign to_mshr.replay_repark = replay_repark;
+  assign to_mshr.replay_free = replay_free;
+  assign to_mshr.replay_ovf = stage2.replay.overflow;
+  assign to_mshr.replay_mshr = stage2.replay.mshr;
+  assign to_mshr.replay_slot = stage2.replay.slot;
+  assign to_mshr.replay_key = stage2.desc.key;
+  assign to_mshr.replay_syn = stage2.desc.flags[TCP_SYN] && !stage2.desc.flags[TCP_ACK];
+  assign to_mshr.install_done = stage2.op == OP_INSTALL;
+  assign to_mshr.install_ok = install_take;
+  assign to_mshr.install_mshr = stage2.install.mshr;
+  assign to_mshr.evict_en = evict_en;
+  assign to_mshr.evict_bucket = stage2_tag.way[victim].bucket;
+  assign to_mshr.evict_dway = stage2_tag.way[victim].dway;
+  assign to_mshr.evict_dirty = victim_dirty;
+  assign to_mshr.pin_evt = stage2.op == OP_PIN_REL || (stage2.op == OP_TCP_WR && stage2.tcp.unpin);
+  assign to_mshr.pin_evt_set = stage2.set;
 
   assign wb_alloc_en = evict_en && victim_dirty;
   assign wb_alloc.bucket = stage2_tag.way[victim].bucket;
@@ -635,27 +546,6 @@ module ndp_flow_tags
     endcase
     meta_wdata = meta_next;
     tag_wdata  = tag_next;
-  end
-
-  // VALID AND DIRTY BITS
-  always_ff @(posedge clk) begin
-    if (!rst_n || clear_inval) begin
-      for (int s = 0; s < CACHE_SETS; s++) begin
-        valid_q[s] <= '0;
-        dirty_q[s] <= '0;
-      end
-    end else begin
-      if (tcp_valid && (tcp_data.ctx_en || tcp_data.state_en)) begin
-        dirty_q[tcp_data.entry[ENTRY_W-1:2]][tcp_data.entry[1:0]] <= 1'b1;
-      end
-      if (st_dirty_en) begin
-        dirty_q[st_dirty_entry[ENTRY_W-1:2]][st_dirty_entry[1:0]] <= 1'b1;
-      end
-      if (install_take) begin
-        valid_q[stage2.set][victim] <= 1'b1;
-        dirty_q[stage2.set][victim] <= stage2.install.kind != FILL_FOUND;
-      end
-    end
   end
 
   // COMMANDS TO THE RECORD STORE

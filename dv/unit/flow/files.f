@@ -10,8 +10,10 @@ rtl/common/ndp_ram_dp.sv
 rtl/common/ndp_ram_sp.sv
 rtl/common/ndp_rr_arb.sv
 rtl/flow/ndp_flow.sv
+rtl/flow/ndp_flow_arrays.sv
 rtl/flow/ndp_flow_hash.sv
 rtl/flow/ndp_flow_mshr.sv
+rtl/flow/ndp_flow_park.sv
 rtl/flow/ndp_flow_resolve.sv
 rtl/flow/ndp_flow_store.sv
 rtl/flow/ndp_flow_tags.sv

@@ -80,7 +80,8 @@ class FlowBench:
                         bucket_log2=bucket_log2, bucket_base=0x10_0000_0000,
                         record_base=0x20_0000_0000, hash_key=self.rng.getrandbits(320),
                         time_prescale=0xFFFF, timeout_est=0xFFFF, timeout_syn=0xFFFF,
-                        timeout_closed=0xFFFF, quantum=2048, generation=7, start_state=5)
+                        timeout_closed=0xFFFF, timeout_hold=0xFFFF, sweep_interval=0,
+                        quantum=2048, generation=7, start_state=5)
         self.hash = Hasher(self.cfg["hash_key"])
         self.ready = ready
         self.hold_fraction = hold_fraction

@@ -76,13 +76,17 @@ module ndp_flow_wrap
   output logic                      fill_valid,
   output logic [$bits(fill_t)-1:0]  fill_data,
   output logic                      hit_evt,
-  output logic                      miss_evt
+  output logic                      miss_evt,
+  output logic                      table_error,
+  output logic                      table_error_evt,
+  output logic                      aged_evt
 );
   ndp_hs_if #(.T(desc_t))      desc (.clk, .rst_n);
   ndp_hs_if #(.T(lookup_t))    lookup (.clk, .rst_n);
   ndp_hs_if #(.T(tcp_wr_t))    tcp_wr (.clk, .rst_n);
   ndp_hs_if #(.T(pin_rel_t))   pin_rel (.clk, .rst_n);
   ndp_hs_if #(.T(reset_cmd_t)) reset_cmd (.clk, .rst_n);
+  ndp_hs_if #(.T(job_t))       reentry (.clk, .rst_n);
   ndp_sctx_if                  sctx (.clk, .rst_n);
   ndp_axi_if                   axi (.clk, .rst_n);
   fill_t                       fill;
@@ -145,6 +149,8 @@ module ndp_flow_wrap
   assign axi.rlast     = m_axi_rlast;
   assign m_axi_rready  = axi.rready;
   assign fill_data     = fill;
+  assign reentry.valid = 1'b0;
+  assign reentry.data  = '0;
 
   ndp_flow u_flow (
     .clk        (clk),
@@ -163,6 +169,10 @@ module ndp_flow_wrap
     .fill_valid (fill_valid),
     .fill       (fill),
     .hit_evt    (hit_evt),
-    .miss_evt   (miss_evt)
+    .miss_evt   (miss_evt),
+    .reentry    (reentry),
+    .table_error(table_error),
+    .table_error_evt(table_error_evt),
+    .aged_evt   (aged_evt)
   );
 endmodule
