@@ -513,13 +513,17 @@ cell count (cells of accepted packets not yet released).
   ``BUCKET_LOG2`` with zeros and invalidates the cache without write-back. It
   must only be issued while disabled and idle.
 * An error response (SLVERR or DECERR) on any flow-table read or write is a
-  table error. It is counted, sets ``STATUS.table_error`` and
+  table error. Each read burst with an error beat and each write response
+  with an error counts once. A table error sets ``STATUS.table_error`` and
   ``INT_STATUS.table_error``, and from then on until the next table clear
   the block treats every lookup that misses the cache as a full table
   (``POLICY.fail_closed`` decides between untracked and ``TABLE_FULL``).
-  Packets waiting on the failed read take the same outcome. Cached flows go
-  on, and a way whose write-back failed is never read back from DRAM
-  without a flagged restart.
+  This covers every packet parked on the failed read and every packet whose
+  miss has not finished its DRAM reads, while a miss that finished them
+  before the error installs as usual. Cached flows go on, and no DRAM way is
+  read again, so a way whose write-back failed never resumes without a
+  flagged restart. The table clear ends the error when it starts, and an
+  error on one of its own writes sets it again.
 * Packets of a flow keep their order when it moves from untracked to
   tracked: a tracked packet is not dispatched while its bucket's
   pseudo-direction still holds untracked packets that were queued before

@@ -22,7 +22,6 @@ Features not built yet
 * Held segments pinning at most three ways of a set (review case P2) and the
   freeing of a closed flow's held segments (C4) wait for the out-of-order
   table.
-* RRESP and BRESP errors on the flow table's reads and writes are ignored.
 * The 50 Gb/s and 10 Gb/s IMIX targets over 200,000 cycles (with 32
   backlogged flows and the per-engine load and queue depth of review case
   B5), the 30% random-SYN target and the table-swap pause target have no test

@@ -58,6 +58,9 @@ module ndp_flow_chk
     input logic [   MSHRS-1:0]               mshr_moving,      // walks, installs or reads a record
     input logic                              res_valid,
     input logic [  MSHR_W-1:0]               res_idx,
+    input logic [   MSHRS-1:0]               mshr_failed,      // walking out a table error
+    input logic                              read_error,
+    input logic [  MSHR_W-1:0]               read_error_idx,
 
     // WRITE-BACK BUFFER
     input logic                  wb_alloc_en,
@@ -94,6 +97,7 @@ module ndp_flow_chk
   logic [   MSHRS-1:0] read_raced_q;
   logic [   MSHRS-1:0] read_raced;
   logic [   MSHRS-1:0] bucket_ar;
+  logic [   MSHRS-1:0] failed_walking;
 
   always_comb begin
     for (int m = 0; m < MSHRS; m++) begin
@@ -101,6 +105,7 @@ module ndp_flow_chk
       guard_hit[m] = replay_guard_q[m] && mshr_walk[m] && replay_entry_q[m] == new_hit_entry;
       read_raced[m]  = read_raced_q[m] ||
                        (wb_alloc_en && mshr_valid[m] && mshr_bucket[m] == wb_alloc_bucket);
+      failed_walking[m] = !mshr_failed[m] || mshr_walk[m];
       bucket_ar[m]   = arvalid && arready && arid == AXI_ID_W'(m) &&
                        araddr == bucket_base + (AXI_ADDR_W'(mshr_bucket[m]) << 7);
     end
@@ -150,6 +155,16 @@ module ndp_flow_chk
       end
     end
   end
+
+  // TABLE ERRORS
+  // an MSHR whose read failed walks its packets out next
+  a_error_walks :
+  assert property (@(posedge clk) disable iff (!rst_n) read_error |=> mshr_walk[$past(
+      read_error_idx
+  )]);
+
+  a_failed_walks :
+  assert property (@(posedge clk) disable iff (!rst_n) failed_walking == '1);
 
   // PINS
   a_pin_underflow :
@@ -312,6 +327,9 @@ bind ndp_flow ndp_flow_chk u_flow_chk (
     .mshr_moving(u_mshr.mshr_walk | u_mshr.inst_req | u_mshr.ar_req),
     .res_valid(u_mshr.res2_valid),
     .res_idx(u_mshr.res2_idx),
+    .mshr_failed(u_mshr.failed_q),
+    .read_error(read_error),
+    .read_error_idx(u_mshr.r_idx),
     .wb_alloc_en(wb_alloc_en),
     .wb_alloc_bucket(wb_alloc.bucket),
     .wb_alloc_dway(wb_alloc.dway),

@@ -69,6 +69,12 @@ module ndp_flow
   logic                                    mshr_idle;
   logic                                    store_idle;
 
+  // TABLE ERRORS
+  logic                                    read_error;
+  logic                                    write_error;
+  logic                                    table_error_q;
+  logic       [         2:0]               error_backlog_q;
+
   ndp_flow_hash u_hash (
       .clk      (clk),
       .rst_n    (rst_n),
@@ -131,6 +137,8 @@ module ndp_flow
       .from_tags   (tags_out),
       .to_tags     (mshr_view),
       .mshr_reading(mshr_reading),
+      .table_error (table_error_q),
+      .read_error  (read_error),
       .wb_busy     (wb_busy),
       .wb_bucket   (wb_bucket),
       .wb_free_evt (wb_free_evt),
@@ -147,6 +155,7 @@ module ndp_flow
       .rvalid      (axi.rvalid),
       .rid         (axi.rid),
       .rdata       (axi.rdata),
+      .rerror      (axi.rresp[1]),
       .rlast       (axi.rlast),
       .rready      (axi.rready),
       .idle        (mshr_idle)
@@ -216,13 +225,39 @@ module ndp_flow
       .wlast       (axi.wlast),
       .bvalid      (axi.bvalid),
       .bid         (axi.bid),
-      .bready      (axi.bready)
+      .berror      (axi.bresp[1]),
+      .bready      (axi.bready),
+      .write_error (write_error)
   );
 
-  // HELD SEGMENT RE-ENTRY AND TABLE ERRORS (not built)
+  // TABLE ERRORS
+  // A read and a write error can arrive together, so events wait in a
+  // small backlog and leave one a cycle. A full backlog drops events, which
+  // takes errors on nearly every cycle.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      table_error_q   <= 1'b0;
+      error_backlog_q <= '0;
+    end else begin
+      if (read_error || write_error) begin
+        table_error_q <= 1'b1;
+      end else if (clear_inval) begin
+        table_error_q <= 1'b0;
+      end
+      if (error_backlog_q != '1) begin
+        error_backlog_q <= error_backlog_q + 3'(read_error) + 3'(write_error)
+                           - 3'(error_backlog_q != '0);
+      end else begin
+        error_backlog_q <= error_backlog_q - 3'd1;
+      end
+    end
+  end
+
+  assign table_error     = table_error_q;
+  assign table_error_evt = error_backlog_q != '0;
+
+  // HELD SEGMENT RE-ENTRY (not built)
   assign reentry.ready   = 1'b0;
-  assign table_error     = 1'b0;
-  assign table_error_evt = 1'b0;
   assign aged_evt        = 1'b0;
 
 endmodule

@@ -13,6 +13,10 @@ module ndp_flow_mshr
     output mshr_view_t             to_tags,
     output logic       [MSHRS-1:0] mshr_reading, // bucket read in flight
 
+    // TABLE ERRORS
+    input  logic table_error,
+    output logic read_error,   // error response on a read burst
+
     // WRITE-BACK BUFFER
     input logic [WB_SLOTS-1:0]               wb_busy,
     input logic [WB_SLOTS-1:0][BUCKET_W-1:0] wb_bucket,
@@ -34,6 +38,7 @@ module ndp_flow_mshr
     input  logic                  rvalid,
     input  logic [  AXI_ID_W-1:0] rid,
     input  logic [    DATA_W-1:0] rdata,
+    input  logic                  rerror,   // SLVERR or DECERR
     input  logic                  rlast,
     output logic                  rready,
 
@@ -65,28 +70,30 @@ module ndp_flow_mshr
   } mshr_state_e;
 
   // PER MSHR
-  mshr_state_e                  state_q         [MSHRS];
-  logic        [  BUCKET_W-1:0] bucket_q        [MSHRS];
-  logic        [      WAYS-1:0] cached_q        [MSHRS];
-  logic        [      WAYS-1:0] tried_q         [MSHRS];
-  logic                         stale_q         [MSHRS];
-  logic                         head_syn_q      [MSHRS];
-  logic        [REST_KEY_W-1:0] key_rest_q      [MSHRS];
-  logic        [           1:0] cand_q          [MSHRS];
-  install_t                     install_q       [MSHRS];
-  logic                         forced_q        [MSHRS];
-  logic                         fresh_q         [MSHRS];
-  logic                         pinned_q        [MSHRS];
-  lk_status_e                   fstatus_q       [MSHRS];
-  reason_e                      freason_q       [MSHRS];
-  logic        [    PARK_W-1:0] head_q          [MSHRS];
-  logic        [    PARK_W-1:0] tail_q          [MSHRS];
-  logic        [   COUNT_W-1:0] count_q         [MSHRS];
-  logic        [    PARK_W-1:0] next_head_q     [MSHRS];
-  logic        [    PARK_W-1:0] next_tail_q     [MSHRS];
-  logic        [   COUNT_W-1:0] next_count_q    [MSHRS];
-  logic        [           1:0] inflight_q      [MSHRS];
-  logic                         beat_q          [MSHRS];
+  mshr_state_e                  state_q                                       [MSHRS];
+  logic        [  BUCKET_W-1:0] bucket_q                                      [MSHRS];
+  logic        [      WAYS-1:0] cached_q                                      [MSHRS];
+  logic        [      WAYS-1:0] tried_q                                       [MSHRS];
+  logic                         stale_q                                       [MSHRS];
+  logic                         head_syn_q                                    [MSHRS];
+  logic        [REST_KEY_W-1:0] key_rest_q                                    [MSHRS];
+  logic        [           1:0] cand_q                                        [MSHRS];
+  install_t                     install_q                                     [MSHRS];
+  logic                         forced_q                                      [MSHRS];
+  logic        [     MSHRS-1:0] failed_q;  // table error: every replay forced
+  logic                         rerr_q                                        [MSHRS];
+  logic                         fresh_q                                       [MSHRS];
+  logic                         pinned_q                                      [MSHRS];
+  lk_status_e                   fstatus_q                                     [MSHRS];
+  reason_e                      freason_q                                     [MSHRS];
+  logic        [    PARK_W-1:0] head_q                                        [MSHRS];
+  logic        [    PARK_W-1:0] tail_q                                        [MSHRS];
+  logic        [   COUNT_W-1:0] count_q                                       [MSHRS];
+  logic        [    PARK_W-1:0] next_head_q                                   [MSHRS];
+  logic        [    PARK_W-1:0] next_tail_q                                   [MSHRS];
+  logic        [   COUNT_W-1:0] next_count_q                                  [MSHRS];
+  logic        [           1:0] inflight_q                                    [MSHRS];
+  logic                         beat_q                                        [MSHRS];
 
   // TABLE VIEW
   logic        [     MSHRS-1:0] mshr_valid;
@@ -136,6 +143,7 @@ module ndp_flow_mshr
 
   // READ DATA
   logic        [    MSHR_W-1:0] r_idx;
+  logic                         r_error;
   logic                         r_fire;
   logic                         r_bucket;
   logic                         r_record;
@@ -143,7 +151,7 @@ module ndp_flow_mshr
   logic                         key_we;
   logic        [    MSHR_W-1:0] key_waddr;
   flow_key_t                    key_wdata;
-  logic                         wb_hit          [MSHRS];
+  logic                         wb_hit                                        [MSHRS];
   logic        [     MSHRS-1:0] evict_stale;
 
   // TABLE VIEW
@@ -203,7 +211,7 @@ module ndp_flow_mshr
     for (int m = 0; m < MSHRS; m++) begin
       walk_req[m] = state_q[m] == M_WALK && count_q[m] != '0;
       inst_req[m] = state_q[m] == M_INSTALL;
-      res_req[m]  = state_q[m] == M_RESOLVE;
+      res_req[m]  = state_q[m] == M_RESOLVE && !table_error;
       ar_req[m]   = (state_q[m] == M_AR_BUCKET && !wb_hit[m]) || state_q[m] == M_AR_RECORD;
     end
   end
@@ -348,6 +356,8 @@ module ndp_flow_mshr
   assign r_fire   = rvalid && rready;
   assign r_bucket = r_fire && state_q[r_idx] == M_R_BUCKET;
   assign r_record = r_fire && state_q[r_idx] == M_R_RECORD;
+  assign r_error  = r_fire && (rerror || rerr_q[r_idx]);
+  assign read_error = r_error && rlast;
 
   always_ff @(posedge clk) begin
     rready <= rst_n;
@@ -445,6 +455,8 @@ module ndp_flow_mshr
         inflight_q[m]   <= '0;
         stale_q[m]      <= 1'b0;
         forced_q[m]     <= 1'b0;
+        failed_q[m]     <= 1'b0;
+        rerr_q[m]       <= 1'b0;
         fresh_q[m]      <= 1'b0;
         pinned_q[m]     <= 1'b0;
         beat_q[m]       <= 1'b0;
@@ -459,6 +471,8 @@ module ndp_flow_mshr
         logic        [        1:0] fly;
         logic                      popped;
         logic                      returned;
+        logic                      fail;
+        fail = 1'b0;
         st = state_q[m];
         cnt = count_q[m];
         ncnt = next_count_q[m];
@@ -474,6 +488,7 @@ module ndp_flow_mshr
           tried_q[m]  <= '0;
           stale_q[m]  <= 1'b0;
           forced_q[m] <= 1'b0;
+          failed_q[m] <= 1'b0;
           fresh_q[m]  <= 1'b0;
           head_q[m]   <= from_tags.park_slot;
           cnt  = '0;
@@ -499,7 +514,9 @@ module ndp_flow_mshr
 
         case (st)
           M_WAIT_WB: begin
-            if (!wb_hit[m]) begin
+            if (table_error) begin
+              fail = 1'b1;
+            end else if (!wb_hit[m]) begin
               st = M_AR_BUCKET;
             end
           end
@@ -507,26 +524,34 @@ module ndp_flow_mshr
             if (ar_load && ar_idx == MSHR_W'(m)) begin
               st = M_R_BUCKET;
               beat_q[m]  <= 1'b0;
+              rerr_q[m]  <= 1'b0;
               stale_q[m] <= evict_stale[m];
             end
           end
           M_R_BUCKET: begin
             if (r_fire && r_idx == MSHR_W'(m)) begin
               beat_q[m] <= 1'b1;
-              if (rlast) begin
+              rerr_q[m] <= r_error;
+              if (rlast && (r_error || table_error)) begin
+                fail = 1'b1;
+              end else if (rlast) begin
                 st = (stale_q[m] || evict_stale[m]) ? M_WAIT_WB : M_RESOLVE;
               end
             end
           end
           M_RESOLVE: begin
-            if (res_start && res_idx == MSHR_W'(m)) begin
+            if (table_error) begin
+              fail = 1'b1;
+            end else if (res_start && res_idx == MSHR_W'(m)) begin
               st = M_RESOLVING;
             end
           end
           M_RESOLVING: begin
             // A dirty eviction of this bucket since the read leaves a way in
             // the copy older than DRAM, so the bucket is read again.
-            if (res2_valid && res2_idx == MSHR_W'(m) && (stale_q[m] || evict_stale[m])) begin
+            if (res2_valid && res2_idx == MSHR_W'(m) && table_error) begin
+              fail = 1'b1;
+            end else if (res2_valid && res2_idx == MSHR_W'(m) && (stale_q[m] || evict_stale[m])) begin
               st = M_WAIT_WB;
             end else if (res2_valid && res2_idx == MSHR_W'(m)) begin
               cand_q[m] <= res_way;
@@ -563,12 +588,16 @@ module ndp_flow_mshr
             if (ar_load && ar_idx == MSHR_W'(m)) begin
               st = M_R_RECORD;
               beat_q[m] <= 1'b0;
+              rerr_q[m] <= 1'b0;
             end
           end
           M_R_RECORD: begin
             if (r_fire && r_idx == MSHR_W'(m)) begin
               beat_q[m] <= 1'b1;
-              if (rlast) begin
+              rerr_q[m] <= r_error;
+              if (rlast && (r_error || table_error)) begin
+                fail = 1'b1;
+              end else if (rlast) begin
                 if (r_rest_match) begin
                   st = M_INSTALL;
                 end else begin
@@ -602,7 +631,7 @@ module ndp_flow_mshr
           M_WALK: begin
             if (popped) begin
               head_q[m]   <= walk_next;
-              forced_q[m] <= 1'b0;
+              forced_q[m] <= failed_q[m];
               fresh_q[m]  <= 1'b0;
               pinned_q[m] <= 1'b0;
               cnt = cnt - COUNT_W'(1);
@@ -622,6 +651,7 @@ module ndp_flow_mshr
               tried_q[m] <= '0;
               if (ncnt == '0) begin
                 st = M_IDLE;
+                failed_q[m] <= 1'b0;
               end else begin
                 st = (stale_q[m] || evict_stale[m]) ? M_WAIT_WB : M_RESOLVE;
                 head_q[m] <= (returned && from_tags.replay_repark && next_count_q[m] == '0)
@@ -635,6 +665,16 @@ module ndp_flow_mshr
           default: begin
           end
         endcase
+
+        // A table error sends every packet of the list out with the
+        // table-full outcome, so nothing is read from DRAM until a clear.
+        if (fail) begin
+          st = M_WALK;
+          forced_q[m]  <= 1'b1;
+          failed_q[m]  <= 1'b1;
+          fstatus_q[m] <= cfg.fail_closed ? LK_REJECT : LK_UNTRACKED;
+          freason_q[m] <= cfg.fail_closed ? RSN_TABLE_FULL : RSN_NONE;
+        end
 
         state_q[m]      <= st;
         count_q[m]      <= cnt;

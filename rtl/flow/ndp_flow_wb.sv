@@ -47,7 +47,9 @@ module ndp_flow_wb
     output logic                  wlast,
     input  logic                  bvalid,
     input  logic [  AXI_ID_W-1:0] bid,
-    output logic                  bready
+    input  logic                  berror,      // SLVERR or DECERR
+    output logic                  bready,
+    output logic                  write_error
 );
 
   // Only the table bases and the bucket count are used here.
@@ -166,8 +168,9 @@ module ndp_flow_wb
   end
 
   assign clear_b = bvalid && bready && bid == CLEAR_ID;
-  assign slot_b  = bvalid && bready && bid != CLEAR_ID;
-  assign b_slot  = bid[WB_W-1:0];
+  assign slot_b = bvalid && bready && bid != CLEAR_ID;
+  assign b_slot = bid[WB_W-1:0];
+  assign write_error = bvalid && bready && berror;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin

@@ -6,7 +6,9 @@ BEAT = 64
 
 
 class AxiDram:
-    """AXI4 slave on m_axi_*: random ready, random latency per ID, reads and writes unordered."""
+    """AXI4 slave on m_axi_*: random ready, random latency per ID, reads and writes unordered.
+
+    Addresses put in fail_reads or fail_writes get one SLVERR response."""
 
     def __init__(self, dut, clk, rng, cycles, ready_fraction=0.7, latency=(4, 60)):
         self.dut, self.clk, self.rng, self.cycles = dut, clk, rng, cycles
@@ -27,6 +29,9 @@ class AxiDram:
         self.read_count = 0
         self.write_count = 0
         self.check_overlap = True
+        self.fail_reads = set()     # addresses whose next read burst ends in SLVERR
+        self.fail_writes = set()    # addresses whose next write gets SLVERR
+        self.errors = 0
         for name in ("awready", "wready", "bvalid", "arready", "rvalid"):
             getattr(dut, f"m_axi_{name}").value = 0
         dut.m_axi_bresp.value = 0
@@ -95,6 +100,10 @@ class AxiDram:
                     ident = self.rng.choice(ready)
                     _, address, beats, span = self.reads[ident].popleft()
                     self.read_burst = [ident, address, beats, 0, span]
+                    failed = address in self.fail_reads
+                    self.fail_reads.discard(address)
+                    self.errors += failed
+                    dut.m_axi_rresp.value = 2 if failed else 0
             self.driven["r"] = held
             if self.read_burst and not held and self.rng.random() < self.ready_fraction:
                 ident, address, beats, beat, _ = self.read_burst
@@ -156,8 +165,13 @@ class AxiDram:
                 ready = [ident for ident, queue in self.b_due.items() if queue and queue[0][0] <= now]
                 if ready and self.rng.random() < self.ready_fraction:
                     ident = self.rng.choice(ready)
-                    self.driven["b"] = (ident, self.b_due[ident][0][1])
+                    address = self.b_due[ident][0][1]
+                    self.driven["b"] = (ident, address)
                     dut.m_axi_bid.value = ident
+                    failed = address in self.fail_writes
+                    self.fail_writes.discard(address)
+                    self.errors += failed
+                    dut.m_axi_bresp.value = 2 if failed else 0
             dut.m_axi_bvalid.value = int(self.driven["b"] is not None)
 
             self.driven["ar"] = int(self.rng.random() < self.ready_fraction)

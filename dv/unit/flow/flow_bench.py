@@ -109,6 +109,7 @@ class FlowBench:
         self.auto_serve = True
         self.held = []
         self.touched = {}
+        self.failing = False                  # after a table error, misses take the table-full outcome
 
     # SET-UP
     async def start(self, watchdog_cycles=200000):
@@ -252,6 +253,13 @@ class FlowBench:
         flow = self.flows.get(key)
         syn = packet.flags & (SYN | ACK) == SYN
         label = f"descriptor {tag}"
+        if self.failing and status in (T.LK_UNTRACKED, T.LK_REJECT):
+            if self.cfg["fail_closed"]:
+                self.expect_unpinned(result, bucket, T.LK_REJECT, T.RSN_TABLE_FULL, label)
+            else:
+                self.expect_unpinned(result, bucket, T.LK_UNTRACKED, None, label)
+            self.results.append(("lookup", tag, result))
+            return
         if flow is not None:
             assert status == T.LK_HIT, f"{label}: status {status}, expected hit"
             assert result["flow_id"] == flow.flow_id, f"{label}: flow id"
@@ -472,6 +480,7 @@ class FlowBench:
         dut = self.dut
         self.hit_events = self.miss_events = 0
         self.fill_count = 0
+        self.error_events = 0
         while True:
             await RisingEdge(dut.clk)
             dut.now.value = self.cycles.now & 0xFFFF
@@ -483,6 +492,7 @@ class FlowBench:
                 self.fill_count += 1
             self.hit_events += int(dut.hit_evt.value)
             self.miss_events += int(dut.miss_evt.value)
+            self.error_events += int(dut.table_error_evt.value)
 
     # WRITE-BACK CHECK
     def on_dram_write(self, address, data):

@@ -363,3 +363,106 @@ async def test_syn_takeover_oldest(dut):
         f"SYN took flow {taker.result['flow_id']}, the oldest SYN-only way is flow " \
         f"{older.flow_id} ({bench.describe(bucket)})"
     assert older.key in bench.lost and newer.key in bench.flows
+
+
+# DRAM ERROR RESPONSES
+
+def bucket_address(bench, bucket):
+    return bench.cfg["bucket_base"] + 128 * bucket
+
+
+def record_address(bench, flow_id):
+    return bench.cfg["record_base"] + 128 * flow_id
+
+
+def expect_table_full(bench, packets):
+    status = T.LK_REJECT if bench.cfg["fail_closed"] else T.LK_UNTRACKED
+    for packet in packets:
+        assert packet.result["status"] == status, \
+            f"descriptor {packet.tag}: status {packet.result['status']} after a table error"
+
+
+async def expect_error(bench, events=1):
+    for _ in range(200):
+        if bench.error_events >= events:
+            break
+        await bench.clocks(1)
+    await bench.clocks(5)
+    assert int(bench.dut.table_error.value) == 1, "table_error not set"
+    assert bench.error_events == events, f"{bench.error_events} error events, expected {events}"
+
+
+@cocotb.test()
+async def test_error_bucket_read(dut):
+    bench = FlowBench(dut, seed=31, bucket_log2=T.SET_W + 2)
+    await bench.start()
+    cached = bench.key_for()
+    await settle(bench, [bench.send(cached, SYN)])
+    bucket = (bench.bucket_of(cached) + 1) % (1 << bench.cfg["bucket_log2"])
+    bench.dram.fail_reads.add(bucket_address(bench, bucket))
+    bench.failing = True
+
+    # the packets parked on the failed read
+    waiting = [bench.send(bench.key_for(bucket), SYN) for _ in range(3)]
+    await settle(bench, waiting)
+    expect_table_full(bench, waiting)
+    await expect_error(bench)
+
+    # later misses fail without a read, cached flows go on
+    reads = bench.dram.read_count
+    later = [bench.send(bench.key_for(), SYN) for _ in range(3)]
+    hit = bench.send(cached, ACK)
+    await settle(bench, later + [hit])
+    expect_table_full(bench, later)
+    assert hit.result["status"] == T.LK_HIT, "cached flow lost after a table error"
+    assert bench.dram.read_count == reads, "DRAM read after a table error"
+
+    # a table clear ends it
+    bench.cfg["enable"] = 0
+    dut.cfg.value = T.CFG.pack(bench.cfg)
+    await bench.clocks(10)
+    await bench.table_clear()
+    assert int(dut.table_error.value) == 0, "table_error survived the table clear"
+    bench.cfg["enable"] = 1
+    dut.cfg.value = T.CFG.pack(bench.cfg)
+    bench.failing = False
+    await bench.clocks(4)
+    again = bench.send(bench.key_for(bucket), SYN)
+    await settle(bench, [again])
+    assert again.result["status"] == T.LK_NEW
+
+
+@cocotb.test()
+async def test_error_record_read(dut):
+    bench = FlowBench(dut, seed=32, bucket_log2=T.SET_W + 2, fail_closed=1)
+    await bench.start(watchdog_cycles=400000)
+    bucket = bench.rng.randrange(T.CACHE_SETS)
+    flow = await new_flow_in_state(bench, bucket, FS_ESTABLISHED)
+    await evict_set(bench, bucket)
+    assert not bench.cached(flow.key)
+    bench.dram.fail_reads.add(record_address(bench, flow.flow_id))
+    bench.failing = True
+    packets = [bench.send(flow.key, ACK), bench.send(bench.key_for(bucket), SYN)]
+    await settle(bench, packets)
+    expect_table_full(bench, packets)
+    assert packets[0].result["reason"] == T.RSN_TABLE_FULL
+    await expect_error(bench)
+
+
+@cocotb.test()
+async def test_error_write_back(dut):
+    bench = FlowBench(dut, seed=33, bucket_log2=T.SET_W + 2)
+    await bench.start(watchdog_cycles=400000)
+    bucket = bench.rng.randrange(T.CACHE_SETS)
+    await evict_set(bench, bucket)
+    flow = await new_flow_in_state(bench, bucket, FS_SYN_ONLY)
+    bench.dram.fail_writes.add(record_address(bench, flow.flow_id))
+    bench.failing = True
+    await evict_set(bench, bucket)
+    await expect_error(bench)
+    assert not bench.cached(flow.key), "flow not written back"
+
+    # its DRAM record is older than the lost write, so it must not resume from it
+    packet = bench.send(flow.key, ACK)
+    await settle(bench, [packet])
+    expect_table_full(bench, [packet])
