@@ -485,14 +485,21 @@ cell count (cells of accepted packets not yet released).
 * A miss takes the bucket's MSHR (one per bucket). Later packets of uncached
   flows of that bucket park behind it in arrival order. When the parked
   descriptor store is full the lookup stalls.
-* The MSHR reads the bucket once every write in flight to that bucket has
-  its response, overlays the cached ways (the on-chip copy is
-  authoritative), reads the record of a tag match and installs the flow in
-  an unpinned way of the set (invalid first, then SYN-only, then the way
-  that the set's tree pseudo-LRU names), writing back a dirty victim. The waiting packets of that
-  flow then replay in arrival order ahead of any newer packet of the flow.
-  A miss to a flow whose record is being written back therefore waits for
-  that write and reads the record from DRAM.
+* The MSHR reads the bucket once every write-back of that bucket, queued or
+  in flight, has its responses, overlays the cached ways (the on-chip copy
+  is authoritative), reads the record of a tag match and installs the flow
+  in an unpinned way of the set (invalid first, then SYN-only, then the way
+  that the set's tree pseudo-LRU names), writing back a dirty victim. The
+  waiting packets of that flow then replay in arrival order ahead of any
+  newer packet of the flow.
+* A miss that opens the MSHR of its bucket while its flow's record waits in
+  the write-back buffer takes the record from there (a merge). It reads
+  nothing from DRAM, installs the flow at its old way with the buffered
+  state and last-seen time, and marks the entry dirty. The buffered write
+  still goes out, and a dirty entry whose way still has a write in the
+  buffer is not chosen as a victim until that write has its responses.
+  Packets of other flows parked behind a merge are resolved afterwards from
+  a new bucket read.
 * A SYN (SYN set, ACK clear) of an unknown flow takes a free way of its
   bucket, else the oldest SYN-only way held in DRAM alone (not cached and
   not being written back), whose flow is lost. At most two such ways of a
@@ -926,9 +933,11 @@ Ordering and collisions
 * Two misses to one bucket: the second waits for the first's MSHR and is then
   resolved from the MSHR's copy of the bucket, so two new flows never take
   the same way.
-* A miss to a flow whose record is being written back takes the record from
-  the write-back buffer; a bucket read waits for any write to the same bucket
-  in flight.
+* A miss that opens an MSHR for a flow in the write-back buffer takes the
+  record from the buffer. A bucket read waits until no write-back of its
+  bucket is queued or in flight, and a write-back of a bucket waits while a
+  read of that bucket is in flight. A tag update is one 64-byte write beat
+  whose byte strobes cover only the 32-byte tag.
 * A cache entry is filled or written back only while no packet pins it. A
   reset-flow command holds a pin from its lookup until ndp_tcp's write for
   it lands, so that write cannot reach a refilled entry. Two

@@ -14,8 +14,6 @@ Features not built yet
   and drops later packets of both directions, but no RST leaves.
 * The aging sweep is not built. The timeout registers exist but no idle flow
   is retired, so a full bucket stays full until a table clear.
-* A miss to a flow whose record is being written back waits for that write
-  and reads DRAM, instead of taking the record from the write-back buffer.
 * The table swap under traffic is not built. An image load must be issued
   while no traffic flows; the loader stages 256 rows, not the 640 that the
   review of the two-beat buckets asks for.

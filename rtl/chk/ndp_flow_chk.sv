@@ -2,7 +2,10 @@
 module ndp_flow_chk
   import ndp_pkg::*;
   import ndp_flow_pkg::*;
-(
+#(
+    parameter int BUCKET_LSB = 7,
+    parameter int LINE_W     = AXI_ADDR_W - BUCKET_LSB
+) (
     input logic clk,
     input logic rst_n,
 
@@ -37,6 +40,8 @@ module ndp_flow_chk
     input logic      [       MSHR_W-1:0] install_mshr,
     input logic      [     BUCKET_W-1:0] install_bucket,
     input logic      [              1:0] install_dway,
+    input logic                          install_merge,
+    input logic                          merge_held,
     input logic                          pin_cells_op,
     input logic      [   CELL_CNT_W-1:0] cells_count,
     input logic      [FRAME_CELLS_W-1:0] cells_sub,
@@ -83,7 +88,16 @@ module ndp_flow_chk
     input logic [AXI_ADDR_W-1:0] araddr,
     input logic                  awvalid,
     input logic                  awready,
-    input logic [  AXI_ID_W-1:0] awid
+    input logic [  AXI_ID_W-1:0] awid,
+    input logic [    LINE_W-1:0] aw_line,
+    input logic [           7:0] awlen,
+    input logic                  rvalid,
+    input logic                  rready,
+    input logic                  rlast,
+    input logic [  AXI_ID_W-1:0] rid,
+    input logic                  bvalid,
+    input logic                  bready,
+    input logic [  AXI_ID_W-1:0] bid
 );
 
   logic [   MSHRS-1:0] alloc_match;
@@ -92,12 +106,21 @@ module ndp_flow_chk
   logic [WB_SLOTS-1:0] wb_same_way;
   logic [WB_SLOTS-1:0] wb_install_way;
   logic [   MSHRS-1:0] replay_guard_q;
-  logic [ ENTRY_W-1:0] replay_entry_q [MSHRS];
+  logic [ ENTRY_W-1:0] replay_entry_q   [   MSHRS];
   logic [   MSHRS-1:0] guard_hit;
   logic [   MSHRS-1:0] read_raced_q;
   logic [   MSHRS-1:0] read_raced;
   logic [   MSHRS-1:0] bucket_ar;
   logic [   MSHRS-1:0] failed_walking;
+
+  // DRAM ACCESSES IN FLIGHT, by bucket line
+  logic [   MSHRS-1:0] bucket_read_q;
+  logic [  LINE_W-1:0] read_line_q      [   MSHRS];
+  logic [WB_SLOTS-1:0] tag_write_q;
+  logic [  LINE_W-1:0] write_line_q     [WB_SLOTS];
+  logic [         1:0] slot_out_q       [WB_SLOTS];
+  logic [WB_SLOTS-1:0] read_meets_write;
+  logic                tag_aw;
 
   always_comb begin
     for (int m = 0; m < MSHRS; m++) begin
@@ -151,6 +174,56 @@ module ndp_flow_chk
           read_raced_q[m] <= 1'b0;
         end else begin
           read_raced_q[m] <= read_raced[m];
+        end
+      end
+    end
+  end
+
+  // BUS TRACKING
+  assign tag_aw = awvalid && awready && awid != CLEAR_ID && awlen == 8'd0;
+
+  always_comb begin
+    for (int s = 0; s < WB_SLOTS; s++) begin
+      read_meets_write[s] = 1'b0;
+      for (int m = 0; m < MSHRS; m++) begin
+        if (bucket_read_q[m] && tag_write_q[s] && read_line_q[m] == write_line_q[s]) begin
+          read_meets_write[s] = 1'b1;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      bucket_read_q <= '0;
+      tag_write_q   <= '0;
+      for (int s = 0; s < WB_SLOTS; s++) begin
+        slot_out_q[s] <= '0;
+      end
+    end else begin
+      for (int m = 0; m < MSHRS; m++) begin
+        if (bucket_ar[m]) begin
+          bucket_read_q[m] <= 1'b1;
+          read_line_q[m]   <= araddr[AXI_ADDR_W-1:BUCKET_LSB];
+        end else if (rvalid && rready && rlast && rid == AXI_ID_W'(m)) begin
+          bucket_read_q[m] <= 1'b0;
+        end
+      end
+      for (int s = 0; s < WB_SLOTS; s++) begin
+        logic [1:0] count;
+        count = slot_out_q[s];
+        if (awvalid && awready && awid == AXI_ID_W'(s)) begin
+          count = count + 2'd1;
+        end
+        if (bvalid && bready && bid == AXI_ID_W'(s)) begin
+          count = count - 2'd1;
+        end
+        slot_out_q[s] <= count;
+        if (tag_aw && awid == AXI_ID_W'(s)) begin
+          tag_write_q[s]  <= 1'b1;
+          write_line_q[s] <= aw_line;
+        end else if (count == '0) begin
+          tag_write_q[s] <= 1'b0;
         end
       end
     end
@@ -216,7 +289,16 @@ module ndp_flow_chk
   assert property (@(posedge clk) disable iff (!rst_n) install_take |-> way_cached == '0);
 
   a_way_not_in_wb :
-  assert property (@(posedge clk) disable iff (!rst_n) install_take |-> wb_install_way == '0);
+  assert property (@(posedge clk) disable iff (!rst_n)
+    install_take && !install_merge |-> wb_install_way == '0);
+
+  // the slot a merge takes its record from is kept until the store reads it
+  a_merge_held :
+  assert property (@(posedge clk) disable iff (!rst_n) install_take && install_merge |-> merge_held);
+
+  // a bucket read and a tag write of one bucket are never in flight together
+  a_read_apart_from_write :
+  assert property (@(posedge clk) disable iff (!rst_n) read_meets_write == '0);
 
   a_one_wb_per_way :
   assert property (@(posedge clk) disable iff (!rst_n) wb_alloc_en |-> wb_same_way == '0);
@@ -309,6 +391,8 @@ bind ndp_flow ndp_flow_chk u_flow_chk (
     .install_mshr(u_tags.stage2.install.mshr),
     .install_bucket(u_tags.stage2.install.bucket),
     .install_dway(u_tags.stage2.install.dway),
+    .install_merge(u_tags.stage2.install.kind == ndp_flow_pkg::FILL_MERGE),
+    .merge_held(u_wb.hold_q[u_tags.stage2.install.wb_slot]),
     .pin_cells_op(u_tags.stage2.op == ndp_flow_pkg::OP_PIN_REL),
     .cells_count(u_tags.stage2_meta.way[u_tags.stage2.way].cells),
     .cells_sub(u_tags.stage2.pin.cells_sub),
@@ -333,7 +417,7 @@ bind ndp_flow ndp_flow_chk u_flow_chk (
     .wb_alloc_en(wb_alloc_en),
     .wb_alloc_bucket(wb_alloc.bucket),
     .wb_alloc_dway(wb_alloc.dway),
-    .wb_busy(wb_busy),
+    .wb_busy(wb_view.pending),
     .wb_bucket(u_wb.slot_bucket_q),
     .wb_dway(u_wb.slot_dway_q),
     .bucket_base(cfg.bucket_base),
@@ -346,5 +430,14 @@ bind ndp_flow ndp_flow_chk u_flow_chk (
     .araddr(axi.araddr),
     .awvalid(axi.awvalid),
     .awready(axi.awready),
-    .awid(axi.awid)
+    .awid(axi.awid),
+    .aw_line(axi.awaddr[ndp_pkg::AXI_ADDR_W-1:7]),
+    .awlen(axi.awlen),
+    .rvalid(axi.rvalid),
+    .rready(axi.rready),
+    .rlast(axi.rlast),
+    .rid(axi.rid),
+    .bvalid(axi.bvalid),
+    .bready(axi.bready),
+    .bid(axi.bid)
 );

@@ -27,53 +27,53 @@ module ndp_flow
 );
 
   // HASH TO SET PIPELINE
-  logic                                    hashed_valid;
-  logic                                    hashed_ready;
-  desc_t                                   hashed_desc;
-  logic       [        31:0]               hashed_hash;
+  logic                      hashed_valid;
+  logic                      hashed_ready;
+  desc_t                     hashed_desc;
+  logic       [        31:0] hashed_hash;
 
   // SET PIPELINE AND MSHR FILE
-  logic                                    tcp_to_tags;
-  logic                                    pin_to_tags;
-  logic                                    store_tcp_ready;
-  mshr_view_t                              mshr_view;
-  tags_out_t                               tags_out;
-  logic       [   MSHRS-1:0]               mshr_reading;
+  logic                      tcp_to_tags;
+  logic                      pin_to_tags;
+  logic                      store_tcp_ready;
+  mshr_view_t                mshr_view;
+  tags_out_t                 tags_out;
+  logic       [   MSHRS-1:0] mshr_reading;
 
   // WRITE-BACK BUFFER
-  logic                                    wb_free_valid;
-  logic       [    WB_W-1:0]               wb_free_slot;
-  logic                                    wb_free_evt;
-  logic                                    wb_alloc_en;
-  wb_alloc_t                               wb_alloc;
-  logic       [WB_SLOTS-1:0]               wb_busy;
-  logic       [WB_SLOTS-1:0][BUCKET_W-1:0] wb_bucket;
-  logic                                    wb_rec_valid;
-  logic       [    WB_W-1:0]               wb_rec_slot;
-  tcp_ctx_t                                wb_rec_tcp;
-  scan_ctx_t                               wb_rec_scan;
+  wb_view_t                  wb_view;
+  logic                      wb_alloc_en;
+  wb_alloc_t                 wb_alloc;
+  logic                      wb_rec_valid;
+  logic       [    WB_W-1:0] wb_rec_slot;
+  tcp_ctx_t                  wb_rec_tcp;
+  scan_ctx_t                 wb_rec_scan;
+  logic                      merge_re;
+  logic       [    WB_W-1:0] merge_slot;
+  logic                      merge_ready;
+  logic       [RECORD_W-1:0] merge_rdata;
 
   // RECORD STORE
-  logic                                    cmd_valid;
-  cmd_t                                    cmd;
-  logic       [         2:0]               cmd_space;
-  logic                                    st_dirty_en;
-  logic       [ ENTRY_W-1:0]               st_dirty_entry;
-  logic                                    rec_re;
-  logic       [  MSHR_W-1:0]               rec_ridx;
-  logic       [RECORD_W-1:0]               rec_rdata;
+  logic                      cmd_valid;
+  cmd_t                      cmd;
+  logic       [         2:0] cmd_space;
+  logic                      st_dirty_en;
+  logic       [ ENTRY_W-1:0] st_dirty_entry;
+  logic                      rec_re;
+  logic       [  MSHR_W-1:0] rec_ridx;
+  logic       [RECORD_W-1:0] rec_rdata;
 
   // STATUS
-  logic                                    clear_inval;
-  logic                                    tags_idle;
-  logic                                    mshr_idle;
-  logic                                    store_idle;
+  logic                      clear_inval;
+  logic                      tags_idle;
+  logic                      mshr_idle;
+  logic                      store_idle;
 
   // TABLE ERRORS
-  logic                                    read_error;
-  logic                                    write_error;
-  logic                                    table_error_q;
-  logic       [         2:0]               error_backlog_q;
+  logic                      read_error;
+  logic                      write_error;
+  logic                      table_error_q;
+  logic       [         2:0] error_backlog_q;
 
   ndp_flow_hash u_hash (
       .clk      (clk),
@@ -114,8 +114,7 @@ module ndp_flow
       .reset_data    (reset_cmd.data),
       .from_mshr     (mshr_view),
       .to_mshr       (tags_out),
-      .wb_free_valid (wb_free_valid),
-      .wb_free_slot  (wb_free_slot),
+      .wb            (wb_view),
       .wb_alloc_en   (wb_alloc_en),
       .wb_alloc      (wb_alloc),
       .cmd_valid     (cmd_valid),
@@ -139,9 +138,7 @@ module ndp_flow
       .mshr_reading(mshr_reading),
       .table_error (table_error_q),
       .read_error  (read_error),
-      .wb_busy     (wb_busy),
-      .wb_bucket   (wb_bucket),
-      .wb_free_evt (wb_free_evt),
+      .wb          (wb_view),
       .rec_re      (rec_re),
       .rec_ridx    (rec_ridx),
       .rec_rdata   (rec_rdata),
@@ -178,6 +175,10 @@ module ndp_flow
       .rec_re        (rec_re),
       .rec_ridx      (rec_ridx),
       .rec_rdata     (rec_rdata),
+      .merge_re      (merge_re),
+      .merge_slot    (merge_slot),
+      .merge_ready   (merge_ready),
+      .merge_rdata   (merge_rdata),
       .wb_rec_valid  (wb_rec_valid),
       .wb_rec_slot   (wb_rec_slot),
       .wb_rec_tcp    (wb_rec_tcp),
@@ -196,11 +197,13 @@ module ndp_flow
       .cfg         (cfg),
       .alloc_en    (wb_alloc_en),
       .alloc       (wb_alloc),
-      .free_valid  (wb_free_valid),
-      .free_slot   (wb_free_slot),
-      .free_evt    (wb_free_evt),
-      .busy        (wb_busy),
-      .busy_bucket (wb_bucket),
+      .view        (wb_view),
+      .hold_en     (tags_out.alloc_merge && !table_error_q),
+      .hold_slot   (tags_out.alloc_slot),
+      .merge_re    (merge_re),
+      .merge_slot  (merge_slot),
+      .merge_ready (merge_ready),
+      .merge_rdata (merge_rdata),
       .mshr_reading(mshr_reading),
       .mshr_bucket (mshr_view.bucket),
       .rec_valid   (wb_rec_valid),

@@ -18,9 +18,10 @@ module ndp_flow_mshr
     output logic read_error,   // error response on a read burst
 
     // WRITE-BACK BUFFER
-    input logic [WB_SLOTS-1:0]               wb_busy,
-    input logic [WB_SLOTS-1:0][BUCKET_W-1:0] wb_bucket,
-    input logic                              wb_free_evt,
+    // The MSHRs use the slot fields, not the free-slot view.
+    /* verilator lint_off UNUSEDSIGNAL */
+    input wb_view_t wb,
+    /* verilator lint_on UNUSEDSIGNAL */
 
     // FILLED RECORDS
     input  logic                rec_re,
@@ -199,7 +200,7 @@ module ndp_flow_mshr
     for (int m = 0; m < MSHRS; m++) begin
       wb_hit[m] = 1'b0;
       for (int s = 0; s < WB_SLOTS; s++) begin
-        if (wb_busy[s] && wb_bucket[s] == bucket_q[m]) begin
+        if (wb.pending[s] && wb.bucket[s] == bucket_q[m]) begin
           wb_hit[m] = 1'b1;
         end
       end
@@ -495,6 +496,20 @@ module ndp_flow_mshr
           ncnt = '0;
           head_syn_q[m] <= from_tags.park_desc.flags[TCP_SYN] && !from_tags.park_desc.flags[TCP_ACK];
           key_rest_q[m] <= from_tags.park_desc.key[KEY_W-1:TAG_KEY_W];
+
+          // The record of a flow still in the write-back buffer is taken
+          // from there. The bucket is read for the next resolution only.
+          if (from_tags.alloc_merge && !table_error) begin
+            st = M_INSTALL;
+            stale_q[m] <= 1'b1;
+            install_q[m].mshr <= MSHR_W'(m);
+            install_q[m].bucket <= from_tags.alloc_bucket;
+            install_q[m].dway <= wb.dway[from_tags.alloc_slot];
+            install_q[m].state <= wb.tag[from_tags.alloc_slot].state;
+            install_q[m].last_seen <= wb.tag[from_tags.alloc_slot].last_seen;
+            install_q[m].kind <= FILL_MERGE;
+            install_q[m].wb_slot <= from_tags.alloc_slot;
+          end
         end
         if (from_tags.park_en && !from_tags.park_ovf && from_tags.park_mshr == MSHR_W'(m)) begin
           if (cnt == '0) begin
@@ -624,7 +639,7 @@ module ndp_flow_mshr
             end
           end
           M_WAIT_VICTIM: begin
-            if ((from_tags.pin_evt && from_tags.pin_evt_set == bucket_q[m][SET_W-1:0]) || wb_free_evt) begin
+            if ((from_tags.pin_evt && from_tags.pin_evt_set == bucket_q[m][SET_W-1:0]) || wb.free_evt) begin
               st = M_INSTALL;
             end
           end

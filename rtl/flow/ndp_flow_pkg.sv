@@ -25,7 +25,8 @@ package ndp_flow_pkg;
   typedef enum logic [1:0] {
     FILL_FOUND  = 2'd0,
     FILL_NEW    = 2'd1,
-    FILL_PICKUP = 2'd2
+    FILL_PICKUP = 2'd2,
+    FILL_MERGE  = 2'd3   // record taken from the write-back buffer
   } fill_kind_e;
 
   // ON-CHIP TAG, fixed while the entry is valid
@@ -58,6 +59,7 @@ package ndp_flow_pkg;
     flow_state_e         state;
     logic [TIME_W-1:0]   last_seen;
     fill_kind_e          kind;
+    logic [WB_W-1:0]     wb_slot;    // source of a merge
   } install_t;
 
   // REPLAY REQUEST FROM AN MSHR
@@ -100,6 +102,8 @@ package ndp_flow_pkg;
     logic                park_new;       // in a slot taken now
     logic                park_ovf;       // on the overflow list
     logic                alloc_en;       // and took a fresh MSHR
+    logic                alloc_merge;    // whose record waits in the write-back buffer
+    logic [WB_W-1:0]     alloc_slot;
     logic [MSHR_W-1:0]   park_mshr;
     logic [PARK_W-1:0]   park_slot;
     desc_t               park_desc;
@@ -132,7 +136,7 @@ package ndp_flow_pkg;
     reason_e               reason;
     logic [ENTRY_W-1:0]    entry;
     logic [FLOW_ID_W-1:0]  flow_id;
-    flow_state_e           state;     // installed state of a fill
+    flow_state_e           state;       // installed state of a fill
     logic                  sole_pin;
     logic [CELL_CNT_W-1:0] cells;
     logic                  read_ctx;
@@ -140,7 +144,20 @@ package ndp_flow_pkg;
     logic [WB_W-1:0]       wb_slot;
     logic [MSHR_W-1:0]     mshr;
     fill_kind_e            kind;
+    logic [WB_W-1:0]       merge_slot;
   } cmd_t;
+
+  // WRITE-BACK BUFFER VIEW
+  typedef struct packed {
+    logic [WB_SLOTS-1:0]                 pending;     // writes not yet answered
+    logic [WB_SLOTS-1:0][BUCKET_W-1:0]   bucket;
+    logic [WB_SLOTS-1:0][1:0]            dway;
+    bucket_tag_t [WB_SLOTS-1:0]          tag;
+    logic [WB_SLOTS-1:0][REST_KEY_W-1:0] key_rest;
+    logic                                free_valid;
+    logic [WB_W-1:0]                     free_slot;
+    logic                                free_evt;
+  } wb_view_t;
 
   // WRITE-BACK ALLOCATION
   typedef struct packed {

@@ -27,6 +27,10 @@ module ndp_flow_store
     output logic                rec_re,
     output logic [  MSHR_W-1:0] rec_ridx,
     input  logic [RECORD_W-1:0] rec_rdata,
+    output logic                merge_re,
+    output logic [    WB_W-1:0] merge_slot,
+    input  logic                merge_ready,
+    input  logic [RECORD_W-1:0] merge_rdata,
 
     // VICTIM RECORDS
     output logic                 wb_rec_valid,
@@ -55,6 +59,7 @@ module ndp_flow_store
   cmd_t                      head;
   logic        [        2:0] cmd_count;
   logic                      cmd_ready;
+  logic                      from_record;  // the fill takes a stored record
 
   // BANKS
   logic                      tcp_en;
@@ -68,9 +73,9 @@ module ndp_flow_store
   logic        [        1:0] state_rdata;
   logic        [        1:0] scan_en;
   logic        [        1:0] scan_we;
-  logic        [ENTRY_W-1:0] scan_addr        [        2];
-  scan_dir_t                 scan_wdata       [        2];
-  scan_dir_t                 scan_rdata       [        2];
+  logic        [ENTRY_W-1:0] scan_addr                                      [        2];
+  scan_dir_t                 scan_wdata                                     [        2];
+  scan_dir_t                 scan_rdata                                     [        2];
 
   // SEQUENCING
   logic                      tcp_fire;
@@ -88,7 +93,7 @@ module ndp_flow_store
   scan_dir_t                 fresh_scan;
   logic        [        1:0] out_count;
   logic                      out_pop;
-  lookup_t                   out_slot         [OUT_DEPTH];
+  lookup_t                   out_slot                                       [OUT_DEPTH];
   lookup_t                   result_data;
 
   // Cell counts of tcp_wr are kept in the set pipeline, a fill uses only its
@@ -138,7 +143,7 @@ module ndp_flow_store
     out_issue = 1'b0;
     if (head_valid && !fill_write) begin
       if (head.fill) begin
-        fill_read = !tcp_fire && !st_fire;
+        fill_read = !tcp_fire && !st_fire && (head.kind != FILL_MERGE || merge_ready);
       end else begin
         out_issue = !tcp_fire &&
                     ({1'b0, out_count} - {2'b00, out_pop} + {2'b00, result_valid}) < 3'(OUT_DEPTH);
@@ -151,12 +156,15 @@ module ndp_flow_store
   assign ld_fire            = sctx.ld_valid && sctx.ld_ready;
   assign rec_re             = fill_read && head.kind == FILL_FOUND;
   assign rec_ridx           = head.mshr;
+  assign merge_re           = fill_read && head.kind == FILL_MERGE;
+  assign merge_slot         = head.merge_slot;
 
   // BANK CONTROL
   assign fresh_scan.rec     = '0;
   assign fresh_scan.point   = make_point(start_state, generation, fill_q.kind == FILL_PICKUP);
   assign fresh_scan.blocked = 1'b0;
-  assign fill_record        = record_t'(rec_rdata);
+  assign fill_record        = record_t'((fill_q.kind == FILL_MERGE) ? merge_rdata : rec_rdata);
+  assign from_record        = fill_q.kind inside {FILL_FOUND, FILL_MERGE};
 
   always_comb begin
     tcp_en      = 1'b0;
@@ -170,7 +178,7 @@ module ndp_flow_store
       tcp_en      = 1'b1;
       tcp_we      = 1'b1;
       tcp_addr    = fill_q.entry;
-      tcp_wdata   = (fill_q.kind == FILL_FOUND) ? fill_record.tcp : '0;
+      tcp_wdata   = from_record ? fill_record.tcp : '0;
       state_en    = 1'b1;
       state_we    = 1'b1;
       state_wdata = fill_q.state;
@@ -196,7 +204,7 @@ module ndp_flow_store
         scan_en[d]    = 1'b1;
         scan_we[d]    = 1'b1;
         scan_addr[d]  = fill_q.entry;
-        scan_wdata[d] = (fill_q.kind == FILL_FOUND) ? fill_record.scan.dir[d] : fresh_scan;
+        scan_wdata[d] = from_record ? fill_record.scan.dir[d] : fresh_scan;
       end else if (st_fire && sctx.st_dir == 1'(d)) begin
         scan_en[d]   = 1'b1;
         scan_we[d]   = 1'b1;
@@ -290,7 +298,7 @@ module ndp_flow_store
   always_comb begin
     fill       = '0;
     fill.entry = fill_q.entry;
-    if (fill_q.kind == FILL_FOUND) begin
+    if (from_record) begin
       for (int d = 0; d < 2; d++) begin
         fill.nxt_valid[d] = fill_record.tcp.dir[d].syn_seen;
         fill.nxt[d]       = fill_record.tcp.dir[d].nxt;

@@ -29,10 +29,12 @@ module ndp_flow_tags
     output tags_out_t  to_mshr,
 
     // WRITE-BACK BUFFER
-    input  logic                 wb_free_valid,
-    input  logic      [WB_W-1:0] wb_free_slot,
-    output logic                 wb_alloc_en,
-    output wb_alloc_t            wb_alloc,
+    // Free-slot events only wake the MSHRs.
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  wb_view_t  wb,
+    /* verilator lint_on UNUSEDSIGNAL */
+    output logic      wb_alloc_en,
+    output wb_alloc_t wb_alloc,
 
     // RECORD STORE COMMANDS
     output logic       cmd_valid,
@@ -117,12 +119,14 @@ module ndp_flow_tags
   desc_t                     stage1_desc;
   logic      [     WAYS-1:0] stage1_match;
   logic      [    MSHRS-1:0] stage1_cam;
+  logic      [ WB_SLOTS-1:0] stage1_wb_match;
   logic      [     WAYS-1:0] stage1_valid;
   logic      [     WAYS-1:0] stage1_dirty;
   set_tag_t                  stage2_tag;
   set_meta_t                 stage2_meta;
   logic      [     WAYS-1:0] stage2_match;
   logic      [    MSHRS-1:0] stage2_cam;
+  logic      [ WB_SLOTS-1:0] stage2_wb_match;
   flow_key_t                 stage2_install_key;
 
   // STAGE 2 DECISIONS
@@ -136,6 +140,8 @@ module ndp_flow_tags
   logic      [   MSHR_W-1:0] cam_idx;
   logic                      walking;
   logic      [     WAYS-1:0] unpinned;
+  logic      [     WAYS-1:0] written_back;
+  logic      [ WB_SLOTS-1:0] wb_live;
   logic      [     WAYS-1:0] free_ways;
   logic      [     WAYS-1:0] syn_ways;
   logic      [          1:0] lru_way;
@@ -290,6 +296,7 @@ module ndp_flow_tags
     stage2_meta        <= stage1_meta;
     stage2_match       <= stage1_match;
     stage2_cam         <= stage1_cam;
+    stage2_wb_match    <= stage1_wb_match;
     stage2_install_key <= from_mshr.install_key;
     set_valid          <= stage1_valid;
     set_dirty          <= stage1_dirty;
@@ -336,6 +343,11 @@ module ndp_flow_tags
     for (int m = 0; m < MSHRS; m++) begin
       stage1_cam[m] = from_mshr.valid[m] && from_mshr.bucket[m] == stage1.bucket;
     end
+    for (int s = 0; s < WB_SLOTS; s++) begin
+      stage1_wb_match[s] = wb.pending[s] && wb.bucket[s] == stage1.bucket &&
+                           wb.tag[s].key == stage1_desc.key[TAG_KEY_W-1:0] &&
+                           wb.key_rest[s] == stage1_desc.key[KEY_W-1:TAG_KEY_W];
+    end
     if (alloc_en && stage2.bucket == stage1.bucket) begin
       stage1_cam[park_mshr] = 1'b1;
     end
@@ -346,6 +358,7 @@ module ndp_flow_tags
   assign hit          = |hit_vec;
   assign hit_way      = first_way(hit_vec);
   assign cam_live     = stage2_cam & from_mshr.valid;
+  assign wb_live      = stage2_wb_match & wb.pending;
   assign has_mshr     = |cam_live;
   assign walking      = |(cam_live & from_mshr.walk);
   assign stage2_entry = {stage2.set, stage2.way};
@@ -354,12 +367,22 @@ module ndp_flow_tags
   assign cam_idx      = MSHR_W'(onehot_index(64'(cam_live)));
 
   // VICTIM
+  // A dirty way whose earlier copy is still in the write-back buffer waits
+  // for that copy's responses, so two writes of one way are never unordered.
   always_comb begin
     for (int w = 0; w < WAYS; w++) begin
       // Counts of invalid ways are left over from reset or a clear.
-      unpinned[w]  = !set_valid[w] || stage2_meta.way[w].pin == '0;
+      written_back[w] = 1'b0;
+      for (int s = 0; s < WB_SLOTS; s++) begin
+        if (wb.pending[s] && wb.bucket[s] == stage2_tag.way[w].bucket &&
+            wb.dway[s] == stage2_tag.way[w].dway) begin
+          written_back[w] = 1'b1;
+        end
+      end
+      unpinned[w]  = !set_valid[w] ||
+                     (stage2_meta.way[w].pin == '0 && !(set_dirty[w] && written_back[w]));
       free_ways[w] = unpinned[w] && !set_valid[w];
-      syn_ways[w]  = unpinned[w] && set_valid[w] && stage2_meta.way[w].state == FS_SYN_ONLY;
+      syn_ways[w] = unpinned[w] && set_valid[w] && stage2_meta.way[w].state == FS_SYN_ONLY;
     end
     lru_way = plru_victim(stage2_meta.plru);
     if (|free_ways) begin
@@ -375,7 +398,7 @@ module ndp_flow_tags
     victim_valid = set_valid[victim];
     victim_dirty = set_dirty[victim];
     install_take = stage2.op == OP_INSTALL && victim_found &&
-                   !(victim_valid && victim_dirty && !wb_free_valid);
+                   !(victim_valid && victim_dirty && !wb.free_valid);
   end
 
   // NEW LOOKUP OUTCOME
@@ -450,6 +473,8 @@ module ndp_flow_tags
   assign to_mshr.park_new = park_new;
   assign to_mshr.park_ovf = park_ovf;
   assign to_mshr.alloc_en = alloc_en;
+  assign to_mshr.alloc_merge = alloc_en && |wb_live;
+  assign to_mshr.alloc_slot = WB_W'(onehot_index(64'(wb_live)));
   assign to_mshr.park_mshr = park_mshr;
   assign to_mshr.park_slot = park_slot;
   assign to_mshr.park_desc = stage2.desc;
@@ -582,7 +607,8 @@ module ndp_flow_tags
         cmd.state   = stage2.install.state;
         cmd.entry   = {stage2.set, victim};
         cmd.wb_en   = victim_valid && victim_dirty;
-        cmd.wb_slot = wb_free_slot;
+        cmd.wb_slot = wb.free_slot;
+        cmd.merge_slot = stage2.install.wb_slot;
       end
       OP_RESET: begin
         cmd_valid    = 1'b1;

@@ -8,13 +8,17 @@ module ndp_flow_wb
     input cfg_t cfg,
 
     // SLOT ALLOCATION
-    input  logic                                   alloc_en,
-    input  wb_alloc_t                              alloc,
-    output logic                                   free_valid,
-    output logic      [    WB_W-1:0]               free_slot,
-    output logic                                   free_evt,
-    output logic      [WB_SLOTS-1:0]               busy,
-    output logic      [WB_SLOTS-1:0][BUCKET_W-1:0] busy_bucket,
+    input  logic      alloc_en,
+    input  wb_alloc_t alloc,
+    output wb_view_t  view,
+
+    // MERGES
+    input  logic                hold_en,      // a miss takes a slot's record
+    input  logic [    WB_W-1:0] hold_slot,
+    input  logic                merge_re,     // the record store reads it
+    input  logic [    WB_W-1:0] merge_slot,
+    output logic                merge_ready,
+    output logic [RECORD_W-1:0] merge_rdata,
 
     // BUCKET READS IN FLIGHT
     input logic [MSHRS-1:0]               mshr_reading,
@@ -61,11 +65,12 @@ module ndp_flow_wb
   localparam int CLEAR_OUTSTANDING = 16;
   localparam int CLEAR_CNT_W = BUCKET_W + 1;
 
-  typedef enum logic [1:0] {
+  typedef enum logic [2:0] {
     W_FREE,
     W_WAIT_RECORD,
     W_SEND,
-    W_WAIT_B
+    W_WAIT_B,
+    W_HELD          // written, record still wanted by a merge
   } slot_state_e;
 
   typedef enum logic [3:0] {
@@ -106,6 +111,13 @@ module ndp_flow_wb
   logic                            slot_b;
   logic          [       WB_W-1:0] b_slot;
   logic                            aw_fire;
+  logic          [   WB_SLOTS-1:0] hold_q;
+  logic                            free_valid;
+  logic          [       WB_W-1:0] free_slot;
+  logic                            free_evt;
+  logic                            b_done;
+  logic                            b_held;
+  logic                            merge_done;
   logic                            w_fire;
 
   // A tag write waits for any read of its bucket still in flight.
@@ -127,9 +139,7 @@ module ndp_flow_wb
     send_any   = 1'b0;
     send_slot  = '0;
     for (int s = WB_SLOTS - 1; s >= 0; s--) begin
-      busy[s]        = slot_state_q[s] != W_FREE;
-      busy_bucket[s] = slot_bucket_q[s];
-      send_req[s]    = slot_state_q[s] == W_SEND && !read_open[s];
+      send_req[s] = slot_state_q[s] == W_SEND && !read_open[s];
       if (slot_state_q[s] == W_FREE) begin
         free_valid = 1'b1;
         free_slot  = WB_W'(s);
@@ -140,6 +150,20 @@ module ndp_flow_wb
       end
     end
   end
+
+  always_comb begin
+    for (int s = 0; s < WB_SLOTS; s++) begin
+      view.pending[s]  = slot_state_q[s] inside {W_WAIT_RECORD, W_SEND, W_WAIT_B};
+      view.bucket[s]   = slot_bucket_q[s];
+      view.dway[s]     = slot_dway_q[s];
+      view.tag[s]      = slot_tag_q[s];
+      view.key_rest[s] = slot_rest_q[s];
+    end
+  end
+
+  assign view.free_valid = free_valid;
+  assign view.free_slot  = free_slot;
+  assign view.free_evt   = free_evt;
 
   // RECORD DATA
   always_comb begin
@@ -157,26 +181,36 @@ module ndp_flow_wb
       .we   (rec_valid),
       .waddr(rec_slot),
       .wdata(rec_wdata),
-      .re   (start_send),
-      .raddr(send_slot),
+      .re   (start_send || merge_re),
+      .raddr(merge_re ? merge_slot : send_slot),
       .rdata(rec_rdata)
   );
+
+  // A merge read waits while the engine still sends a record from the
+  // read port, and a send waits for a merge read of the same cycle.
+  assign merge_ready = !(engine_q inside {E_AW_RECORD, E_W_RECORD0, E_W_RECORD1});
+  assign merge_rdata = rec_rdata;
 
   // RESPONSES
   always_ff @(posedge clk) begin
     bready <= rst_n;
   end
 
-  assign clear_b = bvalid && bready && bid == CLEAR_ID;
-  assign slot_b = bvalid && bready && bid != CLEAR_ID;
-  assign b_slot = bid[WB_W-1:0];
+  assign clear_b     = bvalid && bready && bid == CLEAR_ID;
+  assign slot_b      = bvalid && bready && bid != CLEAR_ID;
+  assign b_slot      = bid[WB_W-1:0];
   assign write_error = bvalid && bready && berror;
+
+  // A slot whose record a merge still wants is kept past its last B.
+  assign b_done      = slot_b && slot_bcount_q[b_slot] == 2'd1;
+  assign b_held      = hold_q[b_slot] || (hold_en && hold_slot == b_slot);
+  assign merge_done  = merge_re && slot_state_q[merge_slot] == W_HELD;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       free_evt <= 1'b0;
     end else begin
-      free_evt <= slot_b && slot_bcount_q[b_slot] == 2'd1;
+      free_evt <= (b_done && !b_held) || merge_done;
     end
   end
 
@@ -187,7 +221,17 @@ module ndp_flow_wb
         slot_state_q[s]  <= W_FREE;
         slot_bcount_q[s] <= '0;
       end
+      hold_q <= '0;
     end else begin
+      if (hold_en) begin
+        hold_q[hold_slot] <= 1'b1;
+      end
+      if (merge_re) begin
+        hold_q[merge_slot] <= 1'b0;
+      end
+      if (merge_done) begin
+        slot_state_q[merge_slot] <= W_FREE;
+      end
       if (alloc_en) begin
         slot_state_q[free_slot]  <= W_WAIT_RECORD;
         slot_bcount_q[free_slot]  <= '0;
@@ -203,8 +247,8 @@ module ndp_flow_wb
         slot_state_q[send_slot] <= W_WAIT_B;
       end
       if (slot_b) begin
-        if (slot_bcount_q[b_slot] == 2'd1) begin
-          slot_state_q[b_slot] <= W_FREE;
+        if (b_done) begin
+          slot_state_q[b_slot] <= b_held ? W_HELD : W_FREE;
         end
         slot_bcount_q[b_slot] <= slot_bcount_q[b_slot] + 2'd1;
       end
@@ -213,7 +257,7 @@ module ndp_flow_wb
 
   // WRITE ENGINE
   assign clear_total = CLEAR_CNT_W'(1) << cfg.bucket_log2;
-  assign start_send = engine_q == E_IDLE && send_any;
+  assign start_send = engine_q == E_IDLE && send_any && !merge_re;
   assign start_clear = engine_q == E_IDLE && !send_any && clear_active_q && unit_idle &&
                        clear_index_q != clear_total &&
                        clear_out_q != 5'(CLEAR_OUTSTANDING);

@@ -32,6 +32,7 @@ class AxiDram:
         self.fail_reads = set()     # addresses whose next read burst ends in SLVERR
         self.fail_writes = set()    # addresses whose next write gets SLVERR
         self.errors = 0
+        self.read_log = []
         for name in ("awready", "wready", "bvalid", "arready", "rvalid"):
             getattr(dut, f"m_axi_{name}").value = 0
         dut.m_axi_bresp.value = 0
@@ -85,6 +86,7 @@ class AxiDram:
                 self.in_flight_reads.append([low, high])
                 self.reads.setdefault(ident, deque()).append([self._delay(), address, beats, [low, high]])
                 self.read_count += 1
+                self.read_log.append(address)
 
             # READ DATA
             held = self.driven["r"]

@@ -45,6 +45,7 @@ class Flow:
         self.key, self.flow_id, self.state, self.tcp, self.scan = key, flow_id, state, tcp, scan
         self.pending = 0
         self.history = [(now, tcp, state)]
+        self.refills = []   # contents at each refill: an older write-back may still land
         self.lock = [Lock(), Lock()]
 
     def update(self, now, tcp=None, state=None):
@@ -366,6 +367,7 @@ class FlowBench:
                 self.holder[entry] = flow.key
                 self.cells[entry] = 0
             assert entry in self.fills, f"{label}: entry {entry} installed without a fill notice"
+            flow.refills.append((flow.tcp, list(flow.scan)))
             fill = self.fills.pop(entry)
             valid = [flow.tcp >> (TCP_DIR_W * d + 70) & 1 for d in range(2)]
             nxt = [flow.tcp >> (TCP_DIR_W * d) & MASK32 for d in range(2)]
@@ -508,8 +510,11 @@ class FlowBench:
             key = self.ways.get(flow_id >> 2, [None] * 4)[flow_id & 3]
             assert key is not None and key in self.flows, f"record write of unused flow {flow_id}"
             flow = self.flows[key]
-            assert TCP_CTX.pack(record["tcp"]) == flow.tcp, f"write-back of flow {flow_id}: TCP part"
+            tcp = TCP_CTX.pack(record["tcp"])
             scan = [SCAN_DIR.pack(part) for part in record["scan"]["dir"]]
+            if (tcp, scan) != (flow.tcp, flow.scan) and (tcp, scan) in flow.refills:
+                return
+            assert tcp == flow.tcp, f"write-back of flow {flow_id}: TCP part"
             assert scan == flow.scan, f"write-back of flow {flow_id}: scan part"
             assert record["key_rest"] == key >> TAG_KEY_W, f"write-back of flow {flow_id}: key rest"
             self.write_backs += 1

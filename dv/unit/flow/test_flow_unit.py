@@ -466,3 +466,40 @@ async def test_error_write_back(dut):
     packet = bench.send(flow.key, ACK)
     await settle(bench, [packet])
     expect_table_full(bench, [packet])
+
+
+# WRITE-BACK MERGE
+
+@cocotb.test()
+async def test_wb_merge(dut):
+    bench = FlowBench(dut, seed=34, bucket_log2=T.SET_W + 2)
+    await bench.start(watchdog_cycles=400000)
+    bench.dram.write_latency = (150, 400)
+    bucket = bench.rng.randrange(T.CACHE_SETS)
+    await evict_set(bench, bucket)
+    other = await new_flow_in_state(bench, bucket, FS_ESTABLISHED)
+    await evict_set(bench, bucket)
+    flow = await new_flow_in_state(bench, bucket, FS_ESTABLISHED)
+
+    # evict the flow and miss on it while its write-back is still pending
+    touches = [bench.send(key, ACK) for key in bench.pool]
+    await bench.wait_packets(touches)
+    for _ in range(100):
+        if not bench.cached(flow.key):
+            break
+        await bench.clocks(1)
+    assert not bench.cached(flow.key), "flow not evicted"
+    assert bench.writing(bucket, flow.flow_id & 3), "write-back already done"
+    mark = len(bench.dram.read_log)
+    packets = [bench.send(flow.key, ACK), bench.send(other.key, ACK), bench.send(flow.key, ACK, 1)]
+    await settle(bench, packets)
+    assert all(packet.result["status"] == T.LK_HIT for packet in packets)
+    record = bench.cfg["record_base"] + 128 * flow.flow_id
+    assert record not in bench.dram.read_log[mark:], "merged record read from DRAM"
+    assert bench.cfg["record_base"] + 128 * other.flow_id in bench.dram.read_log[mark:]
+
+    # the merged flow is written back again with its newest data
+    await evict_set(bench, bucket)
+    assert not bench.cached(flow.key)
+    assert bench.check_dram() >= 2
+    bench.check_events()
