@@ -536,6 +536,40 @@ cell count (cells of accepted packets not yet released).
   pseudo-direction still holds untracked packets that were queued before
   it.
 
+Aging sweep
+~~~~~~~~~~~
+
+The aging sweep visits the buckets in order, 0 to 2^\ ``BUCKET_LOG2`` - 1,
+then wraps to 0. The next visit is requested ``SWEEP_INTERVAL`` cycles after
+the previous one took its MSHR. With ``SWEEP_INTERVAL`` = 0 the sweep stops,
+and it also waits while ``CTRL.enable`` is 0, during a table clear and while
+a table error is set. The sweep keeps its position while it waits and
+starts from bucket 0 after reset.
+
+* A visit takes the bucket's MSHR as a miss does. While the bucket already
+  has an MSHR, no MSHR is free or misses wait for one, the visit asks again
+  later, so it is ordered against the misses and write-backs of its bucket.
+* The visit reads the bucket once no write-back of it is queued or in
+  flight. A way is idle when (``now`` - last seen) mod 2^16 is greater than
+  the timeout of its state: ``TIMEOUT_SYN`` for SYN-only, ``TIMEOUT_EST``
+  for established and ``TIMEOUT_CLOSED`` for closed ways. Free ways are
+  skipped.
+* A way held in DRAM alone is judged by its DRAM tag. A cached way is
+  judged by its on-chip state and last-seen time, and it is retired only
+  while no packet pins it, in which case its cache entry is invalidated
+  without write-back. A pinned way is skipped. A way that was cached when
+  the bucket was read and has been evicted since is skipped too.
+* The last-seen time of a cached way is the DRAM tag's on a fill from DRAM,
+  the buffered tag's on a merge, ``now`` for a new flow, and ``now`` again at
+  every hit.
+* Retiring a way writes its tag as zero (free), one 64-byte write whose
+  byte strobes cover that tag alone, and leaves its record as it was. The
+  ways of a visit are retired one at a time, each waiting for a free
+  write-back slot. Each retired way pulses ``aged_evt`` (counter 58).
+* Misses to the bucket that arrive during a visit park behind its MSHR.
+  When the visit ends they replay and are resolved from a new bucket read,
+  which waits for the visit's tag writes.
+
 TCP classes
 -----------
 
@@ -916,8 +950,7 @@ frames forwarded, 2 frames sent to the host, 3 alerts sent, 4 alerts lost,
 responses, 57 segments taken into the out-of-order table, 58 ways retired
 by the aging sweep, 59 RSTs generated.
 
-The aging timeouts and ``TIME_PRESCALE`` set the last-seen time; the aging
-sweep that uses the timeouts is not built yet.
+The three timeouts are used by the aging sweep (section Flow table).
 
 Ordering and collisions
 -----------------------

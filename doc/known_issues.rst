@@ -12,8 +12,6 @@ Features not built yet
   not built.
 * RST generation is not built. A reset rule drops the packet, closes the flow
   and drops later packets of both directions, but no RST leaves.
-* The aging sweep is not built. The timeout registers exist but no idle flow
-  is retired, so a full bucket stays full until a table clear.
 * The table swap under traffic is not built. An image load must be issued
   while no traffic flows; the loader stages 256 rows, not the 640 that the
   review of the two-beat buckets asks for.

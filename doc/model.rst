@@ -32,6 +32,13 @@ The model checks that:
 - at most one MSHR works on a bucket,
 - from every state all MSHRs and write-back slots can drain (liveness).
 
+The RTL differs from the model in two places that keep the same ordering.
+A sweep visit judges every way of its bucket, one after another, where the
+model retires at most one. Its tag write goes through a write-back slot and
+the MSHR is freed before the B, where the model holds the MSHR until the B.
+In both cases the next read of the bucket waits for that write. These
+changes have not been run through the model.
+
 Left out: the lookup pipeline and parked packets (next model), the hash,
 IPv6 key_rest mismatches, time and LRU (every choice among eligible
 victims and ways is explored instead), the two-beat split of bursts, table

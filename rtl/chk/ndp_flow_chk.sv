@@ -42,6 +42,8 @@ module ndp_flow_chk
     input logic      [              1:0] install_dway,
     input logic                          install_merge,
     input logic                          merge_held,
+    input logic                          swept_cached,     // a cached way is retired
+    input logic      [        PIN_W-1:0] swept_pin,
     input logic                          pin_cells_op,
     input logic      [   CELL_CNT_W-1:0] cells_count,
     input logic      [FRAME_CELLS_W-1:0] cells_sub,
@@ -292,6 +294,10 @@ module ndp_flow_chk
   assert property (@(posedge clk) disable iff (!rst_n)
     install_take && !install_merge |-> wb_install_way == '0);
 
+  // AGING SWEEP
+  a_swept_unpinned :
+  assert property (@(posedge clk) disable iff (!rst_n) swept_cached |-> swept_pin == '0);
+
   // the slot a merge takes its record from is kept until the store reads it
   a_merge_held :
   assert property (@(posedge clk) disable iff (!rst_n) install_take && install_merge |-> merge_held);
@@ -378,7 +384,8 @@ bind ndp_flow ndp_flow_chk u_flow_chk (
     .park_new(tags_out.park_new),
     .park_free_valid(mshr_view.park_free_valid),
     .tag_read       (u_tags.stage2.op inside {ndp_flow_pkg::OP_REPLAY, ndp_flow_pkg::OP_INSTALL,
-                                            ndp_flow_pkg::OP_RESET, ndp_flow_pkg::OP_NEW}),
+                                            ndp_flow_pkg::OP_RESET, ndp_flow_pkg::OP_NEW,
+                                            ndp_flow_pkg::OP_SWEEP}),
     .stage2_set(u_tags.stage2.set),
     .set_dirty(u_tags.set_dirty),
     .valid_now(u_tags.u_arrays.valid_q[u_tags.stage2.set]),
@@ -393,6 +400,8 @@ bind ndp_flow ndp_flow_chk u_flow_chk (
     .install_dway(u_tags.stage2.install.dway),
     .install_merge(u_tags.stage2.install.kind == ndp_flow_pkg::FILL_MERGE),
     .merge_held(u_wb.hold_q[u_tags.stage2.install.wb_slot]),
+    .swept_cached(u_tags.sweep_go && u_tags.stage2.install.cached),
+    .swept_pin(u_tags.stage2_meta.way[u_tags.sweep_way].pin),
     .pin_cells_op(u_tags.stage2.op == ndp_flow_pkg::OP_PIN_REL),
     .cells_count(u_tags.stage2_meta.way[u_tags.stage2.way].cells),
     .cells_sub(u_tags.stage2.pin.cells_sub),

@@ -69,6 +69,14 @@ module ndp_flow
   logic                      mshr_idle;
   logic                      store_idle;
 
+  // AGING SWEEP
+  timeouts_t                 timeouts;
+  logic                      sweep_valid;
+  logic                      sweep_ready;
+  logic       [BUCKET_W-1:0] sweep_bucket;
+  logic                      sweep_taken;
+  logic                      sweep_refused;
+
   // TABLE ERRORS
   logic                      read_error;
   logic                      write_error;
@@ -91,15 +99,32 @@ module ndp_flow
   // A pin release waits while a TCP write is offered, even one the store
   // holds back for a fill, so that a packet's cell add lands before its
   // release and the entry cannot be refilled in between.
-  assign tcp_to_tags  = tcp_wr.valid && store_tcp_ready;
+  assign tcp_to_tags = tcp_wr.valid && store_tcp_ready;
   assign tcp_wr.ready = store_tcp_ready;
-  assign pin_to_tags  = pin_rel.valid && !tcp_wr.valid;
+  assign pin_to_tags = pin_rel.valid && !tcp_wr.valid;
+
+  // AGING SWEEP
+  assign timeouts = '{est: cfg.timeout_est, syn: cfg.timeout_syn, closed: cfg.timeout_closed};
+
+  ndp_flow_sweep u_sweep (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .interval   (cfg.sweep_interval),
+      .bucket_log2(cfg.bucket_log2),
+      .pause      (!cfg.enable || table_error_q || clear_busy),
+      .valid      (sweep_valid),
+      .ready      (sweep_ready),
+      .bucket     (sweep_bucket),
+      .taken      (sweep_taken),
+      .refused    (sweep_refused)
+  );
 
   ndp_flow_tags u_tags (
       .clk           (clk),
       .rst_n         (rst_n),
       .bucket_log2   (cfg.bucket_log2),
       .now           (now),
+      .timeouts      (timeouts),
       .new_valid     (hashed_valid),
       .new_ready     (hashed_ready),
       .new_desc      (hashed_desc),
@@ -112,6 +137,12 @@ module ndp_flow
       .reset_valid   (reset_cmd.valid),
       .reset_ready   (reset_cmd.ready),
       .reset_data    (reset_cmd.data),
+      .sweep_valid   (sweep_valid),
+      .sweep_ready   (sweep_ready),
+      .sweep_bucket  (sweep_bucket),
+      .sweep_taken   (sweep_taken),
+      .sweep_refused (sweep_refused),
+      .aged_evt      (aged_evt),
       .from_mshr     (mshr_view),
       .to_mshr       (tags_out),
       .wb            (wb_view),
@@ -261,6 +292,5 @@ module ndp_flow
 
   // HELD SEGMENT RE-ENTRY (not built)
   assign reentry.ready   = 1'b0;
-  assign aged_evt        = 1'b0;
 
 endmodule

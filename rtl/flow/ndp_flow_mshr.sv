@@ -52,6 +52,9 @@ module ndp_flow_mshr
   /* verilator lint_on UNUSEDSIGNAL */
   assign unused_cfg = cfg;
 
+  timeouts_t timeouts;
+  assign timeouts = '{est: cfg.timeout_est, syn: cfg.timeout_syn, closed: cfg.timeout_closed};
+
   localparam int COUNT_W = PARK_W + 1;
   localparam int REST_LSB = $bits(scan_ctx_t) + $bits(tcp_ctx_t);
 
@@ -67,93 +70,99 @@ module ndp_flow_mshr
     M_INSTALL,
     M_INSTALLING,
     M_WAIT_VICTIM,
-    M_WALK
+    M_WALK,
+    M_SWEEP
   } mshr_state_e;
 
   // PER MSHR
-  mshr_state_e                  state_q                                       [MSHRS];
-  logic        [  BUCKET_W-1:0] bucket_q                                      [MSHRS];
-  logic        [      WAYS-1:0] cached_q                                      [MSHRS];
-  logic        [      WAYS-1:0] tried_q                                       [MSHRS];
-  logic                         stale_q                                       [MSHRS];
-  logic                         head_syn_q                                    [MSHRS];
-  logic        [REST_KEY_W-1:0] key_rest_q                                    [MSHRS];
-  logic        [           1:0] cand_q                                        [MSHRS];
-  install_t                     install_q                                     [MSHRS];
-  logic                         forced_q                                      [MSHRS];
-  logic        [     MSHRS-1:0] failed_q;  // table error: every replay forced
-  logic                         rerr_q                                        [MSHRS];
-  logic                         fresh_q                                       [MSHRS];
-  logic                         pinned_q                                      [MSHRS];
-  lk_status_e                   fstatus_q                                     [MSHRS];
-  reason_e                      freason_q                                     [MSHRS];
-  logic        [    PARK_W-1:0] head_q                                        [MSHRS];
-  logic        [    PARK_W-1:0] tail_q                                        [MSHRS];
-  logic        [   COUNT_W-1:0] count_q                                       [MSHRS];
-  logic        [    PARK_W-1:0] next_head_q                                   [MSHRS];
-  logic        [    PARK_W-1:0] next_tail_q                                   [MSHRS];
-  logic        [   COUNT_W-1:0] next_count_q                                  [MSHRS];
-  logic        [           1:0] inflight_q                                    [MSHRS];
-  logic                         beat_q                                        [MSHRS];
+  mshr_state_e state_q[MSHRS];
+  logic [BUCKET_W-1:0] bucket_q[MSHRS];
+  logic [WAYS-1:0] cached_q[MSHRS];
+  logic [WAYS-1:0] tried_q[MSHRS];
+  logic stale_q[MSHRS];
+  logic head_syn_q[MSHRS];
+  logic [REST_KEY_W-1:0] key_rest_q[MSHRS];
+  logic [1:0] cand_q[MSHRS];
+  install_t install_q[MSHRS];
+  logic forced_q[MSHRS];
+  logic [MSHRS-1:0] sweep_q;  // aging visit of the bucket
+  logic [WAYS-1:0] sweep_left_q[MSHRS];  // ways still to judge
+  logic [WAYS-1:0] sweep_cached_q[MSHRS];  // cached when the bucket was read
+  logic [MSHRS-1:0] failed_q;  // table error: every replay forced
+  logic rerr_q[MSHRS];
+  logic fresh_q[MSHRS];
+  logic pinned_q[MSHRS];
+  lk_status_e fstatus_q[MSHRS];
+  reason_e freason_q[MSHRS];
+  logic [PARK_W-1:0] head_q[MSHRS];
+  logic [PARK_W-1:0] tail_q[MSHRS];
+  logic [COUNT_W-1:0] count_q[MSHRS];
+  logic [PARK_W-1:0] next_head_q[MSHRS];
+  logic [PARK_W-1:0] next_tail_q[MSHRS];
+  logic [COUNT_W-1:0] next_count_q[MSHRS];
+  logic [1:0] inflight_q[MSHRS];
+  logic beat_q[MSHRS];
 
   // TABLE VIEW
-  logic        [     MSHRS-1:0] mshr_valid;
-  logic        [     MSHRS-1:0] mshr_walk;
-  logic                         mshr_free_valid;
-  logic        [    MSHR_W-1:0] mshr_free_idx;
-  logic                         replay_valid;
-  replay_t                      replay_req;
-  logic                         install_valid;
+  logic [MSHRS-1:0] mshr_valid;
+  logic [MSHRS-1:0] mshr_walk;
+  logic mshr_free_valid;
+  logic [MSHR_W-1:0] mshr_free_idx;
+  logic replay_valid;
+  replay_t replay_req;
+  logic install_valid;
 
   // PARK STORE AND OVERFLOW LIST
-  logic        [    PARK_W-1:0] walk_next;
-  logic                         ovf_busy;
-  logic                         ovf_walk;
-  logic                         ovf_want;
-  logic                         ovf_ready;
-  logic        [    PARK_W-1:0] ovf_head;
-  logic        [  BUCKET_W-1:0] ovf_bucket;
-  logic                         ovf_installing;
+  logic [PARK_W-1:0] walk_next;
+  logic ovf_busy;
+  logic ovf_walk;
+  logic ovf_want;
+  logic ovf_ready;
+  logic [PARK_W-1:0] ovf_head;
+  logic [BUCKET_W-1:0] ovf_bucket;
+  logic ovf_installing;
 
   // ARBITERS
-  logic        [     MSHRS-1:0] walk_req;
-  logic        [     MSHRS-1:0] walk_gnt;
-  logic        [    MSHR_W-1:0] walk_idx;
-  logic        [     MSHRS-1:0] inst_req;
-  logic        [     MSHRS-1:0] inst_gnt;
-  logic        [    MSHR_W-1:0] inst_idx;
-  logic        [     MSHRS-1:0] res_req;
-  logic        [     MSHRS-1:0] res_gnt;
-  logic        [    MSHR_W-1:0] res_idx;
-  logic                         res_start;
-  logic        [     MSHRS-1:0] ar_req;
-  logic        [     MSHRS-1:0] ar_gnt;
-  logic        [    MSHR_W-1:0] ar_idx;
-  logic                         ar_load;
+  logic [MSHRS-1:0] walk_req;
+  logic [MSHRS-1:0] walk_gnt;
+  logic [MSHR_W-1:0] walk_idx;
+  logic [MSHRS-1:0] inst_req;
+  logic [MSHRS-1:0] inst_gnt;
+  logic [MSHR_W-1:0] inst_idx;
+  logic [MSHRS-1:0] res_req;
+  logic [MSHRS-1:0] res_gnt;
+  logic [MSHR_W-1:0] res_idx;
+  logic res_start;
+  logic [MSHRS-1:0] ar_req;
+  logic [MSHRS-1:0] ar_gnt;
+  logic [MSHR_W-1:0] ar_idx;
+  logic ar_load;
 
   // RESOLVER
-  logic                         res2_valid;
-  logic        [    MSHR_W-1:0] res2_idx;
-  logic                         res_pickup;
-  logic                         res_found;
-  logic                         res_alloc;
-  logic                         res_full;
-  logic        [           1:0] res_way;
-  flow_state_e                  res_way_state;
-  logic        [    TIME_W-1:0] res_way_last;
+  logic res2_valid;
+  logic [MSHR_W-1:0] res2_idx;
+  logic res_pickup;
+  logic res_found;
+  logic res_alloc;
+  logic res_full;
+  logic [1:0] res_way;
+  flow_state_e res_way_state;
+  logic [TIME_W-1:0] res_way_last;
 
   // READ DATA
-  logic        [    MSHR_W-1:0] r_idx;
-  logic                         r_error;
-  logic                         r_fire;
-  logic                         r_bucket;
-  logic                         r_record;
-  logic                         r_rest_match;
-  logic                         key_we;
-  logic        [    MSHR_W-1:0] key_waddr;
-  flow_key_t                    key_wdata;
-  logic                         wb_hit                                        [MSHRS];
-  logic        [     MSHRS-1:0] evict_stale;
+  logic [MSHR_W-1:0] r_idx;
+  logic r_error;
+  logic r_fire;
+  logic r_bucket;
+  logic r_record;
+  logic r_rest_match;
+  logic key_we;
+  logic [MSHR_W-1:0] key_waddr;
+  flow_key_t key_wdata;
+  logic wb_hit[MSHRS];
+  logic [1:0] sweep_next[MSHRS];
+  logic [WAYS-1:0] res_aged;
+  logic [MSHRS-1:0] evict_stale;
 
   // TABLE VIEW
   always_comb begin
@@ -204,6 +213,12 @@ module ndp_flow_mshr
           wb_hit[m] = 1'b1;
         end
       end
+    end
+  end
+
+  always_comb begin
+    for (int m = 0; m < MSHRS; m++) begin
+      sweep_next[m] = first_way(sweep_left_q[m]);
     end
   end
 
@@ -397,6 +412,8 @@ module ndp_flow_mshr
       .clk        (clk),
       .rst_n      (rst_n),
       .midstream  (cfg.midstream),
+      .now        (now),
+      .timeouts   (timeouts),
       .start      (res_start),
       .start_idx  (res_idx),
       .copy_we    (r_bucket),
@@ -417,7 +434,8 @@ module ndp_flow_mshr
       .pickup     (res_pickup),
       .way        (res_way),
       .way_state  (res_way_state),
-      .way_last   (res_way_last)
+      .way_last   (res_way_last),
+      .aged       (res_aged)
   );
 
   // DRAM READ ADDRESS
@@ -457,6 +475,7 @@ module ndp_flow_mshr
         stale_q[m]      <= 1'b0;
         forced_q[m]     <= 1'b0;
         failed_q[m]     <= 1'b0;
+        sweep_q[m]      <= 1'b0;
         rerr_q[m]       <= 1'b0;
         fresh_q[m]      <= 1'b0;
         pinned_q[m]     <= 1'b0;
@@ -490,6 +509,7 @@ module ndp_flow_mshr
           stale_q[m]  <= 1'b0;
           forced_q[m] <= 1'b0;
           failed_q[m] <= 1'b0;
+          sweep_q[m]  <= from_tags.alloc_sweep;
           fresh_q[m]  <= 1'b0;
           head_q[m]   <= from_tags.park_slot;
           cnt  = '0;
@@ -509,6 +529,7 @@ module ndp_flow_mshr
             install_q[m].last_seen <= wb.tag[from_tags.alloc_slot].last_seen;
             install_q[m].kind <= FILL_MERGE;
             install_q[m].wb_slot <= from_tags.alloc_slot;
+            install_q[m].sweep <= 1'b0;
           end
         end
         if (from_tags.park_en && !from_tags.park_ovf && from_tags.park_mshr == MSHR_W'(m)) begin
@@ -568,7 +589,12 @@ module ndp_flow_mshr
               fail = 1'b1;
             end else if (res2_valid && res2_idx == MSHR_W'(m) && (stale_q[m] || evict_stale[m])) begin
               st = M_WAIT_WB;
+            end else if (res2_valid && res2_idx == MSHR_W'(m) && sweep_q[m]) begin
+              st = M_SWEEP;
+              sweep_left_q[m]   <= res_aged | cached_q[m];
+              sweep_cached_q[m] <= cached_q[m];
             end else if (res2_valid && res2_idx == MSHR_W'(m)) begin
+              install_q[m].sweep <= 1'b0;
               cand_q[m] <= res_way;
               install_q[m].mshr <= MSHR_W'(m);
               install_q[m].bucket <= bucket_q[m];
@@ -628,7 +654,14 @@ module ndp_flow_mshr
             end
           end
           M_INSTALLING: begin
-            if (from_tags.install_done && from_tags.install_mshr == MSHR_W'(m)) begin
+            if (from_tags.install_done && from_tags.install_mshr == MSHR_W'(m) && sweep_q[m]) begin
+              if (from_tags.install_ok) begin
+                st = M_SWEEP;
+                sweep_left_q[m][install_q[m].dway] <= 1'b0;
+              end else begin
+                st = M_WAIT_VICTIM;
+              end
+            end else if (from_tags.install_done && from_tags.install_mshr == MSHR_W'(m)) begin
               if (from_tags.install_ok) begin
                 st = M_WALK;
                 pinned_q[m] <= 1'b1;
@@ -641,6 +674,26 @@ module ndp_flow_mshr
           M_WAIT_VICTIM: begin
             if ((from_tags.pin_evt && from_tags.pin_evt_set == bucket_q[m][SET_W-1:0]) || wb.free_evt) begin
               st = M_INSTALL;
+            end
+          end
+          // Ways go to the set pipeline one at a time. A way cached at the
+          // read and evicted since is skipped, because DRAM holds it newer
+          // than the copy. Packets parked meanwhile replay and park again, so
+          // that their resolution reads the bucket afresh.
+          M_SWEEP: begin
+            if (sweep_left_q[m] == '0) begin
+              sweep_q[m] <= 1'b0;
+              stale_q[m] <= 1'b1;
+              st = (cnt == '0) ? M_IDLE : M_WALK;
+            end else if (sweep_cached_q[m][sweep_next[m]] && !cached_q[m][sweep_next[m]]) begin
+              sweep_left_q[m][sweep_next[m]] <= 1'b0;
+            end else begin
+              st = M_INSTALL;
+              install_q[m].mshr   <= MSHR_W'(m);
+              install_q[m].bucket <= bucket_q[m];
+              install_q[m].dway   <= sweep_next[m];
+              install_q[m].sweep  <= 1'b1;
+              install_q[m].cached <= sweep_cached_q[m][sweep_next[m]];
             end
           end
           M_WALK: begin

@@ -11,15 +11,23 @@ package ndp_flow_pkg;
   localparam int TAG_W = $bits(bucket_tag_t);
   localparam logic [AXI_ID_W-1:0] CLEAR_ID = AXI_ID_W'(5'h1f);
 
+  // AGING TIMEOUTS
+  typedef struct packed {
+    logic [TIME_W-1:0] est;
+    logic [TIME_W-1:0] syn;
+    logic [TIME_W-1:0] closed;
+  } timeouts_t;
+
   // SET PIPELINE OPERATIONS
-  typedef enum logic [2:0] {
-    OP_NONE    = 3'd0,
-    OP_TCP_WR  = 3'd1,
-    OP_PIN_REL = 3'd2,
-    OP_REPLAY  = 3'd3,
-    OP_INSTALL = 3'd4,
-    OP_RESET   = 3'd5,
-    OP_NEW     = 3'd6
+  typedef enum logic [3:0] {
+    OP_NONE    = 4'd0,
+    OP_TCP_WR  = 4'd1,
+    OP_PIN_REL = 4'd2,
+    OP_REPLAY  = 4'd3,
+    OP_INSTALL = 4'd4,
+    OP_RESET   = 4'd5,
+    OP_NEW     = 4'd6,
+    OP_SWEEP   = 4'd8
   } op_e;
 
   typedef enum logic [1:0] {
@@ -60,6 +68,8 @@ package ndp_flow_pkg;
     logic [TIME_W-1:0]   last_seen;
     fill_kind_e          kind;
     logic [WB_W-1:0]     wb_slot;    // source of a merge
+    logic                sweep;      // aging check of one way, no install
+    logic                cached;     // the way is judged on chip
   } install_t;
 
   // REPLAY REQUEST FROM AN MSHR
@@ -104,6 +114,7 @@ package ndp_flow_pkg;
     logic                alloc_en;       // and took a fresh MSHR
     logic                alloc_merge;    // whose record waits in the write-back buffer
     logic [WB_W-1:0]     alloc_slot;
+    logic                alloc_sweep;    // for an aging visit of the bucket
     logic [MSHR_W-1:0]   park_mshr;
     logic [PARK_W-1:0]   park_slot;
     desc_t               park_desc;
@@ -150,6 +161,7 @@ package ndp_flow_pkg;
   // WRITE-BACK BUFFER VIEW
   typedef struct packed {
     logic [WB_SLOTS-1:0]                 pending;     // writes not yet answered
+    logic [WB_SLOTS-1:0]                 retire;      // a tag write that frees a way
     logic [WB_SLOTS-1:0][BUCKET_W-1:0]   bucket;
     logic [WB_SLOTS-1:0][1:0]            dway;
     bucket_tag_t [WB_SLOTS-1:0]          tag;
@@ -165,6 +177,7 @@ package ndp_flow_pkg;
     logic [1:0]            dway;
     bucket_tag_t           tag;
     logic [REST_KEY_W-1:0] key_rest;
+    logic                  retire;    // tag write only, the way is freed
   } wb_alloc_t;
 
   function automatic bucket_tag_t make_tag(input logic [TAG_KEY_W-1:0] key,
@@ -176,6 +189,20 @@ package ndp_flow_pkg;
     tag.last_seen = last_seen;
     tag.state     = state;
     return tag;
+  endfunction
+
+  // idle past the timeout of its state, in modulo time
+  function automatic logic way_aged(input flow_state_e state, input logic [TIME_W-1:0] last_seen,
+                                    input logic [TIME_W-1:0] now, input timeouts_t timeouts);
+    logic [TIME_W-1:0] idle;
+    logic [TIME_W-1:0] limit;
+    idle = now - last_seen;
+    case (state)
+      FS_SYN_ONLY:    limit = timeouts.syn;
+      FS_ESTABLISHED: limit = timeouts.est;
+      default:        limit = timeouts.closed;
+    endcase
+    return idle > limit;
   endfunction
 
   function automatic logic [1:0] plru_victim(input logic [2:0] plru);

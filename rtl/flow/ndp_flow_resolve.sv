@@ -3,9 +3,11 @@ module ndp_flow_resolve
   import ndp_pkg::*;
   import ndp_flow_pkg::*;
 (
-    input logic              clk,
-    input logic              rst_n,
-    input midstream_policy_e midstream,
+    input logic                           clk,
+    input logic                           rst_n,
+    input midstream_policy_e              midstream,
+    input logic              [TIME_W-1:0] now,
+    input timeouts_t                      timeouts,
 
     // ONE RESOLUTION A CYCLE
     input logic              start,
@@ -34,7 +36,8 @@ module ndp_flow_resolve
     output logic                     pickup,
     output logic        [       1:0] way,
     output flow_state_e              way_state,
-    output logic        [TIME_W-1:0] way_last
+    output logic        [TIME_W-1:0] way_last,
+    output logic        [  WAYS-1:0] aged         // live ways in DRAM alone, idle too long
 );
 
   logic                        compare_valid;
@@ -169,6 +172,10 @@ module ndp_flow_resolve
       end else begin
         full = 1'b1;
       end
+    end
+    for (int w = 0; w < WAYS; w++) begin
+      aged[w] = avail[w] && done_tag[w].state != FS_FREE &&
+          way_aged(done_tag[w].state, done_tag[w].last_seen, now, timeouts);
     end
     way_state = done_tag[way].state;
     way_last  = done_tag[way].last_seen;

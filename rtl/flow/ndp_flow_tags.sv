@@ -3,10 +3,11 @@ module ndp_flow_tags
   import ndp_pkg::*;
   import ndp_flow_pkg::*;
 (
-    input logic              clk,
-    input logic              rst_n,
-    input logic [       4:0] bucket_log2,
-    input logic [TIME_W-1:0] now,
+    input logic                   clk,
+    input logic                   rst_n,
+    input logic      [       4:0] bucket_log2,
+    input logic      [TIME_W-1:0] now,
+    input timeouts_t              timeouts,
 
     // NEW LOOKUPS
     input  logic         new_valid,
@@ -23,6 +24,14 @@ module ndp_flow_tags
     input  logic       reset_valid,
     output logic       reset_ready,
     input  reset_cmd_t reset_data,
+
+    // AGING SWEEP
+    input  logic                sweep_valid,
+    output logic                sweep_ready,
+    input  logic [BUCKET_W-1:0] sweep_bucket,
+    output logic                sweep_taken,
+    output logic                sweep_refused,
+    output logic                aged_evt,
 
     // MSHR FILE
     input  mshr_view_t from_mshr,
@@ -140,6 +149,12 @@ module ndp_flow_tags
   logic      [   MSHR_W-1:0] cam_idx;
   logic                      walking;
   logic      [     WAYS-1:0] unpinned;
+  logic      [     WAYS-1:0] sweep_match;
+  logic                      sweep_op;
+  logic      [          1:0] sweep_way;
+  logic                      sweep_cached_aged;
+  logic                      sweep_retire;
+  logic                      sweep_go;
   logic      [     WAYS-1:0] written_back;
   logic      [ WB_SLOTS-1:0] wb_live;
   logic      [     WAYS-1:0] free_ways;
@@ -184,6 +199,7 @@ module ndp_flow_tags
     replay_grant  = 1'b0;
     install_grant = 1'b0;
     reset_ready   = 1'b0;
+    sweep_ready   = 1'b0;
     issue_new     = 1'b0;
     sel_bucket    = window_hash[window_issue[1:0]][BUCKET_W-1:0] & bucket_mask;
     if (tcp_valid) begin
@@ -212,6 +228,11 @@ module ndp_flow_tags
       sel.install   = from_mshr.install_req;
       sel.bucket    = from_mshr.install_req.bucket;
       sel.set       = from_mshr.install_req.bucket[SET_W-1:0];
+    end else if (sweep_valid) begin
+      sweep_ready = 1'b1;
+      sel.op      = OP_SWEEP;
+      sel.bucket  = sweep_bucket;
+      sel.set     = sweep_bucket[SET_W-1:0];
     end else if (reset_valid && sel_producer) begin
       reset_ready = 1'b1;
       sel.op      = OP_RESET;
@@ -228,7 +249,7 @@ module ndp_flow_tags
     end
   end
 
-  assign tag_re  = sel.op inside {OP_REPLAY, OP_INSTALL, OP_RESET, OP_NEW};
+  assign tag_re  = sel.op inside {OP_REPLAY, OP_INSTALL, OP_RESET, OP_NEW, OP_SWEEP};
   assign meta_re = sel.op != OP_NONE;
 
   always_ff @(posedge clk) begin
@@ -323,9 +344,9 @@ module ndp_flow_tags
       .fill_set    (stage2.set),
       .fill_way    (victim),
       .fill_dirty  (stage2.install.kind != FILL_FOUND),
-      .retire_en   (1'b0),
+      .retire_en   (sweep_go && stage2.install.cached),
       .retire_set  (stage2.set),
-      .retire_way  (stage2.way),
+      .retire_way  (sweep_way),
       .mark_a_en   (tcp_valid && (tcp_data.ctx_en || tcp_data.state_en)),
       .mark_a_entry(tcp_data.entry),
       .mark_b_en   (st_dirty_en),
@@ -397,7 +418,7 @@ module ndp_flow_tags
     victim_found = |unpinned;
     victim_valid = set_valid[victim];
     victim_dirty = set_dirty[victim];
-    install_take = stage2.op == OP_INSTALL && victim_found &&
+    install_take = stage2.op == OP_INSTALL && !stage2.install.sweep && victim_found &&
                    !(victim_valid && victim_dirty && !wb.free_valid);
   end
 
@@ -436,6 +457,11 @@ module ndp_flow_tags
         end
       end
     end
+    // An aging visit takes a free MSHR for its bucket, or asks again later.
+    if (stage2.op == OP_SWEEP && !has_mshr && from_mshr.free_valid && !from_mshr.ovf_busy) begin
+      alloc_en  = 1'b1;
+      park_mshr = from_mshr.free_idx;
+    end
     if (stage2.op == OP_REPLAY) begin
       park_slot = stage2.replay.slot;
       if (stage2.replay.forced || hit) begin
@@ -473,7 +499,10 @@ module ndp_flow_tags
   assign to_mshr.park_new = park_new;
   assign to_mshr.park_ovf = park_ovf;
   assign to_mshr.alloc_en = alloc_en;
-  assign to_mshr.alloc_merge = alloc_en && |wb_live;
+  assign to_mshr.alloc_merge = alloc_en && |(wb_live & ~wb.retire) && stage2.op != OP_SWEEP;
+  assign to_mshr.alloc_sweep = stage2.op == OP_SWEEP;
+  assign sweep_taken = stage2.op == OP_SWEEP && alloc_en;
+  assign sweep_refused = stage2.op == OP_SWEEP && !alloc_en;
   assign to_mshr.alloc_slot = WB_W'(onehot_index(64'(wb_live)));
   assign to_mshr.park_mshr = park_mshr;
   assign to_mshr.park_slot = park_slot;
@@ -489,7 +518,7 @@ module ndp_flow_tags
   assign to_mshr.replay_key = stage2.desc.key;
   assign to_mshr.replay_syn = stage2.desc.flags[TCP_SYN] && !stage2.desc.flags[TCP_ACK];
   assign to_mshr.install_done = stage2.op == OP_INSTALL;
-  assign to_mshr.install_ok = install_take;
+  assign to_mshr.install_ok = sweep_op ? !sweep_retire || wb.free_valid : install_take;
   assign to_mshr.install_mshr = stage2.install.mshr;
   assign to_mshr.evict_en = evict_en;
   assign to_mshr.evict_bucket = stage2_tag.way[victim].bucket;
@@ -498,15 +527,47 @@ module ndp_flow_tags
   assign to_mshr.pin_evt = stage2.op == OP_PIN_REL || (stage2.op == OP_TCP_WR && stage2.tcp.unpin);
   assign to_mshr.pin_evt_set = stage2.set;
 
-  assign wb_alloc_en = evict_en && victim_dirty;
-  assign wb_alloc.bucket = stage2_tag.way[victim].bucket;
-  assign wb_alloc.dway = stage2_tag.way[victim].dway;
-  assign wb_alloc.tag = make_tag(
+  // AGING CHECK OF ONE WAY
+  // A cached way is judged by its on-chip state and last-seen time and is
+  // retired only while no packet pins it. A way held in DRAM alone was
+  // judged by the MSHR from the bucket.
+  always_comb begin
+    for (int w = 0; w < WAYS; w++) begin
+      sweep_match[w] = set_valid[w] && stage2_tag.way[w].bucket == stage2.install.bucket &&
+                       stage2_tag.way[w].dway == stage2.install.dway;
+    end
+  end
+
+  assign sweep_op = stage2.op == OP_INSTALL && stage2.install.sweep;
+  assign sweep_way = 2'(onehot_index(64'(sweep_match)));
+  assign sweep_cached_aged = |sweep_match && stage2_meta.way[sweep_way].pin == '0 && way_aged(
+      stage2_meta.way[sweep_way].state, stage2_meta.way[sweep_way].last_seen, now, timeouts
+  );
+  assign sweep_retire = sweep_op && (stage2.install.cached ? sweep_cached_aged : 1'b1);
+  assign sweep_go = sweep_retire && wb.free_valid;
+  assign aged_evt = sweep_go;
+
+  // WRITE-BACK ALLOCATION
+  assign wb_alloc_en = (evict_en && victim_dirty) || sweep_go;
+
+  always_comb begin
+    wb_alloc.bucket = stage2_tag.way[victim].bucket;
+    wb_alloc.dway = stage2_tag.way[victim].dway;
+    wb_alloc.tag = make_tag(
       stage2_tag.way[victim].key[TAG_KEY_W-1:0],
       stage2_meta.way[victim].state,
       stage2_meta.way[victim].last_seen
-  );
-  assign wb_alloc.key_rest = stage2_tag.way[victim].key[KEY_W-1:TAG_KEY_W];
+    );
+    wb_alloc.key_rest = stage2_tag.way[victim].key[KEY_W-1:TAG_KEY_W];
+    wb_alloc.retire = 1'b0;
+    if (sweep_op) begin
+      wb_alloc.bucket   = stage2.install.bucket;
+      wb_alloc.dway     = stage2.install.dway;
+      wb_alloc.tag      = '0;
+      wb_alloc.key_rest = '0;
+      wb_alloc.retire   = 1'b1;
+    end
+  end
 
   // ARRAY UPDATES
   always_comb begin

@@ -90,6 +90,7 @@ module ndp_flow_wb
   logic          [   BUCKET_W-1:0] slot_bucket_q  [WB_SLOTS];
   logic          [            1:0] slot_dway_q    [WB_SLOTS];
   bucket_tag_t                     slot_tag_q     [WB_SLOTS];
+  logic          [   WB_SLOTS-1:0] slot_retire_q;
   logic          [ REST_KEY_W-1:0] slot_rest_q    [WB_SLOTS];
 
   engine_state_e                   engine_q;
@@ -157,6 +158,7 @@ module ndp_flow_wb
       view.bucket[s]   = slot_bucket_q[s];
       view.dway[s]     = slot_dway_q[s];
       view.tag[s]      = slot_tag_q[s];
+      view.retire[s]   = slot_retire_q[s];
       view.key_rest[s] = slot_rest_q[s];
     end
   end
@@ -196,21 +198,25 @@ module ndp_flow_wb
     bready <= rst_n;
   end
 
-  assign clear_b     = bvalid && bready && bid == CLEAR_ID;
-  assign slot_b      = bvalid && bready && bid != CLEAR_ID;
-  assign b_slot      = bid[WB_W-1:0];
+  assign clear_b = bvalid && bready && bid == CLEAR_ID;
+  assign slot_b = bvalid && bready && bid != CLEAR_ID;
+  assign b_slot = bid[WB_W-1:0];
   assign write_error = bvalid && bready && berror;
 
-  // A slot whose record a merge still wants is kept past its last B.
-  assign b_done      = slot_b && slot_bcount_q[b_slot] == 2'd1;
-  assign b_held      = hold_q[b_slot] || (hold_en && hold_slot == b_slot);
-  assign merge_done  = merge_re && slot_state_q[merge_slot] == W_HELD;
+  // A slot whose record a merge still wants is kept past its last B. The
+  // last B still counts as a free event, because it unblocks a victim whose
+  // earlier copy was in this slot.
+  // A retire slot writes its tag alone.
+  assign b_done = slot_b && slot_bcount_q[b_slot] == (slot_retire_q[b_slot] ? 2'd0 : 2'd1);
+  assign b_held      = (hold_q[b_slot] && !(merge_re && merge_slot == b_slot)) ||
+                       (hold_en && hold_slot == b_slot);
+  assign merge_done = merge_re && slot_state_q[merge_slot] == W_HELD;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       free_evt <= 1'b0;
     end else begin
-      free_evt <= (b_done && !b_held) || merge_done;
+      free_evt <= b_done || merge_done;
     end
   end
 
@@ -238,7 +244,11 @@ module ndp_flow_wb
         slot_bucket_q[free_slot] <= alloc.bucket;
         slot_dway_q[free_slot]   <= alloc.dway;
         slot_tag_q[free_slot]    <= alloc.tag;
-        slot_rest_q[free_slot]   <= alloc.key_rest;
+        slot_retire_q[free_slot] <= alloc.retire;
+        if (alloc.retire) begin
+          slot_state_q[free_slot] <= W_SEND;
+        end
+        slot_rest_q[free_slot] <= alloc.key_rest;
       end
       if (rec_valid) begin
         slot_state_q[rec_slot] <= W_SEND;
@@ -270,7 +280,9 @@ module ndp_flow_wb
     end else begin
       case (engine_q)
         E_IDLE: begin
-          if (start_send) begin
+          if (start_send && slot_retire_q[send_slot]) begin
+            engine_q <= E_AW_TAG;
+          end else if (start_send) begin
             engine_q <= E_AW_RECORD;
           end else if (start_clear) begin
             engine_q <= E_AW_CLEAR;

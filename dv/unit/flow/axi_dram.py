@@ -23,7 +23,7 @@ class AxiDram:
         self.w_beats = []
         self.pending_writes = []   # [apply_at, id, address, beats]
         self.b_due = {}            # id -> deque of due cycles
-        self.in_flight_writes = []  # (low, high, id) until B
+        self.in_flight_writes = []  # [low, high, id, issue cycle, strobes once W is in] until B
         self.in_flight_reads = []   # [low, high] until last R
         self.on_write = None       # callback(address, data bytes, strobes)
         self.read_count = 0
@@ -126,7 +126,7 @@ class AxiDram:
                 if self.check_overlap:
                     assert not self._overlaps(self.in_flight_reads, low, high), \
                         f"write {address:#x} while a read of it is in flight"
-                self.in_flight_writes.append((low, high, ident))
+                self.in_flight_writes.append([low, high, ident, now, None])
                 self.aw.append((ident, address, beats))
             if self.driven["w"] and int(dut.m_axi_wvalid.value):
                 self.w_beats.append((int(dut.m_axi_wdata.value).to_bytes(BEAT, "little"),
@@ -138,6 +138,10 @@ class AxiDram:
                 ident, address, beats = self.aw.popleft()
                 data = self.w_bursts.popleft()
                 assert len(data) == beats, f"write {address:#x}: {len(data)} beats for awlen {beats - 1}"
+                for entry in self.in_flight_writes:
+                    if entry[0] == address and entry[2] == ident and entry[4] is None:
+                        entry[4] = [strobe for _, strobe in data]
+                        break
                 self.pending_writes.append([now + self.rng.randint(*self.write_latency), ident,
                                             address, data])
             for item in [item for item in self.pending_writes if item[0] <= now]:

@@ -16,6 +16,7 @@ rtl/flow/ndp_flow_mshr.sv
 rtl/flow/ndp_flow_park.sv
 rtl/flow/ndp_flow_resolve.sv
 rtl/flow/ndp_flow_store.sv
+rtl/flow/ndp_flow_sweep.sv
 rtl/flow/ndp_flow_tags.sv
 rtl/flow/ndp_flow_wb.sv
 rtl/chk/ndp_flow_chk.sv

@@ -111,6 +111,7 @@ class FlowBench:
         self.held = []
         self.touched = {}
         self.failing = False                  # after a table error, misses take the table-full outcome
+        self.retired = []                     # keys of ways freed by the aging sweep
 
     # SET-UP
     async def start(self, watchdog_cycles=200000):
@@ -283,9 +284,12 @@ class FlowBench:
                 if previous is not None:
                     assert self.allow_takeover, \
                         f"{label}: took way {way} of a live flow ({self.describe(bucket)})"
-                    assert self.dram_only_syn(bucket, way), \
+                    # the install's own victim may be written back before the result
+                    filled = self.fill_times.get(entry)
+                    assert self.dram_only_syn(bucket, way, filled), \
                         f"{label}: took over way {way}, not a SYN-only way in DRAM alone " \
-                        f"({self.describe(bucket)})"
+                        f"({self.describe(bucket)}, filled at {filled}, writes in flight " \
+                        f"{[(hex(entry[0]), entry[3]) for entry in self.dram.in_flight_writes]})"
                     syn_only = sum(self.flows[k].state == FS_SYN_ONLY for k in ways if k is not None)
                     assert None not in ways or syn_only >= 2, \
                         f"{label}: took over way {way} with a free way left ({self.describe(bucket)})"
@@ -320,16 +324,25 @@ class FlowBench:
         return BUCKET_TAG.unpack(int.from_bytes(self.dram.read(address - address % 64, 64)[
             address % 64:address % 64 + 32], "little"))
 
-    def writing(self, bucket, way):
-        flow_id = 4 * bucket + way
-        spans = [(self.cfg["bucket_base"] + 128 * bucket, 128),
-                 (self.cfg["record_base"] + 128 * flow_id, 128)]
-        busy = [(low, high) for low, high, _ in self.dram.in_flight_writes]
-        return any(low < base + size and base < high for low, high in busy for base, size in spans)
+    def writing(self, bucket, way, before=None):
+        """A write to the way's record or tag is in flight (issued no later than before)."""
+        record = self.cfg["record_base"] + 128 * (4 * bucket + way)
+        tag = self.cfg["bucket_base"] + 128 * bucket + 32 * way
+        for low, high, _, issued, strobes in self.dram.in_flight_writes:
+            if before is not None and issued > before:
+                continue
+            if low < record + 128 and record < high:
+                return True
+            if low <= tag < high:
+                lane = (tag - low) // 64
+                covered = strobes is None or strobes[lane] >> (tag % 64) & 0xFFFFFFFF
+                if covered:
+                    return True
+        return False
 
-    def dram_only_syn(self, bucket, way):
+    def dram_only_syn(self, bucket, way, before=None):
         key = self.ways.get(bucket, [None] * 4)[way]
-        if key is None or self.cached(key) or self.writing(bucket, way):
+        if key is None or self.cached(key) or self.writing(bucket, way, before):
             return False
         tag = self.dram_tag(bucket, way)
         return tag["state"] == FS_SYN_ONLY and tag["key"] == key & ((1 << TAG_KEY_W) - 1)
@@ -482,7 +495,9 @@ class FlowBench:
         dut = self.dut
         self.hit_events = self.miss_events = 0
         self.fill_count = 0
+        self.fill_times = {}
         self.error_events = 0
+        self.aged_events = 0
         while True:
             await RisingEdge(dut.clk)
             dut.now.value = self.cycles.now & 0xFFFF
@@ -491,10 +506,12 @@ class FlowBench:
             if int(dut.fill_valid.value):
                 fill = T.FILL.unpack(int(dut.fill_data.value))
                 self.fills[fill["entry"]] = fill
+                self.fill_times[fill["entry"]] = self.cycles.now
                 self.fill_count += 1
             self.hit_events += int(dut.hit_evt.value)
             self.miss_events += int(dut.miss_evt.value)
             self.error_events += int(dut.table_error_evt.value)
+            self.aged_events += int(dut.aged_evt.value)
 
     # WRITE-BACK CHECK
     def on_dram_write(self, address, data):
@@ -529,11 +546,23 @@ class FlowBench:
                     tag = BUCKET_TAG.unpack(int.from_bytes(word[32 * half:32 * half + 32], "little"))
                     key = self.ways.get(bucket, [None] * 4)[way]
                     assert key is not None, f"tag write to free way {way} of bucket {bucket}"
+                    if tag["state"] == FS_FREE:
+                        self.retire(bucket, way, key)
+                        continue
                     flow = self.flows[key]
                     assert tag["state"] == flow.state, f"tag of bucket {bucket} way {way}: state"
                     assert tag["key"] == key & ((1 << TAG_KEY_W) - 1), f"tag of bucket {bucket}: key"
         else:
             raise AssertionError(f"write outside the tables at {address:#x}")
+
+    def retire(self, bucket, way, key):
+        assert not any(holder == key and self.pins.get(entry, 0) for entry, holder in
+                       self.holder.items()), f"retired flow {key:#x} is pinned"
+        self.ways[bucket][way] = None
+        del self.flows[key]
+        for entry in [entry for entry, holder in self.holder.items() if holder == key]:
+            del self.holder[entry]
+        self.retired.append(key)
 
     # DRAM CONTENTS
     def check_dram(self):

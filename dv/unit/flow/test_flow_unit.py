@@ -2,7 +2,7 @@ import cocotb
 
 import ndp_types as T
 from flow_bench import ACK, SYN, FlowBench
-from model.layout import FLOW_KEY, FS_ESTABLISHED, FS_SYN_ONLY, REST_KEY_W, TAG_KEY_W
+from model.layout import FLOW_KEY, FS_ESTABLISHED, FS_FREE, FS_SYN_ONLY, REST_KEY_W, TAG_KEY_W
 
 
 async def settle(bench, packets):
@@ -503,3 +503,153 @@ async def test_wb_merge(dut):
     assert not bench.cached(flow.key)
     assert bench.check_dram() >= 2
     bench.check_events()
+
+
+# AGING SWEEP
+
+FS_CLOSED = 3
+
+
+async def evict_with_pool(bench, bucket):
+    """Four established flows of the set's other bucket push the bucket's flows out to DRAM."""
+    other = bucket + T.CACHE_SETS
+    if not hasattr(bench, "pool"):
+        bench.pool = [bench.key_for(other) for _ in range(4)]
+        for key in bench.pool:
+            packet = bench.send(key, SYN)
+            await settle(bench, [packet])
+            await set_state(bench, packet.result["entry"], bench.flows[key], FS_ESTABLISHED)
+    else:
+        for key in bench.pool:
+            await settle(bench, [bench.send(key, ACK)])
+    await bench.drain()
+
+
+def set_sweep(bench, interval, **timeouts):
+    bench.cfg["sweep_interval"] = interval
+    for name, value in timeouts.items():
+        bench.cfg[f"timeout_{name}"] = value
+    bench.dut.cfg.value = T.CFG.pack(bench.cfg)
+
+
+async def sweep_through(bench, bucket, limit=200000):
+    """Lets the sweep visit the bucket, then stops it and waits for its writes to land."""
+    interval = bench.cfg["sweep_interval"]
+    set_sweep(bench, interval or 1)
+    pointer = bench.dut.u_flow.u_sweep.bucket_q
+    for _ in range(limit):
+        if int(pointer.value) == bucket:
+            break
+        await bench.clocks(1)
+    for _ in range(limit):
+        if int(pointer.value) != bucket:
+            break
+        await bench.clocks(1)
+    set_sweep(bench, 0)
+    await bench.clocks(300)
+    await bench.drain()
+
+
+def way_of(flow):
+    return flow.flow_id & 3
+
+
+@cocotb.test()
+async def test_sweep_timeouts(dut):
+    bench = FlowBench(dut, seed=41, bucket_log2=T.SET_W + 1, dram_latency=(4, 20))
+    await bench.start(watchdog_cycles=400000)
+    bucket = bench.rng.randrange(16)
+    flows = {state: await new_flow_in_state(bench, bucket, state)
+             for state in (FS_SYN_ONLY, FS_ESTABLISHED, FS_CLOSED)}
+    await evict_with_pool(bench, bucket)
+    assert not any(bench.cached(flow.key) for flow in flows.values())
+
+    # SYN-only and closed ways time out first
+    set_sweep(bench, 1, syn=300, closed=300)
+    await bench.clocks(400)
+    await sweep_through(bench, bucket)
+    assert flows[FS_SYN_ONLY].key in bench.retired and flows[FS_CLOSED].key in bench.retired
+    assert flows[FS_ESTABLISHED].key not in bench.retired, "established way retired early"
+    for state in (FS_SYN_ONLY, FS_CLOSED):
+        assert bench.dram_tag(bucket, way_of(flows[state]))["state"] == FS_FREE
+
+    # then the established one, once its own timeout is short
+    set_sweep(bench, 1, est=300)
+    await sweep_through(bench, bucket)
+    assert flows[FS_ESTABLISHED].key in bench.retired
+    assert bench.aged_events == len(bench.retired), \
+        f"{bench.aged_events} aged events for {len(bench.retired)} retired ways"
+
+
+@cocotb.test()
+async def test_sweep_cached_way(dut):
+    bench = FlowBench(dut, seed=42, bucket_log2=T.SET_W + 1, dram_latency=(4, 20))
+    await bench.start(watchdog_cycles=400000)
+    bucket = bench.rng.randrange(16)
+    flow = await new_flow_in_state(bench, bucket, FS_SYN_ONLY)
+    assert bench.cached(flow.key)
+    writes = bench.dram.write_count
+    set_sweep(bench, 1, syn=300)
+    await bench.clocks(400)
+    await sweep_through(bench, bucket)
+    assert flow.key in bench.retired, "idle cached way not retired"
+    assert bench.dram.write_count == writes + 1, "a retired cached way writes its tag alone"
+    assert bench.aged_events == 1
+    set_sweep(bench, 0)
+    again = bench.send(flow.key, SYN)
+    await settle(bench, [again])
+    assert again.result["status"] == T.LK_NEW, "retired flow still cached"
+
+
+@cocotb.test()
+async def test_sweep_pinned_way(dut):
+    bench = FlowBench(dut, seed=43, bucket_log2=T.SET_W + 1, dram_latency=(4, 20))
+    await bench.start(watchdog_cycles=400000)
+    bucket = bench.rng.randrange(16)
+    keys = await pin_set(bench, bucket, 1)
+    set_sweep(bench, 1, syn=300, est=300)
+    await bench.clocks(400)
+    pointer = bench.dut.u_flow.u_sweep.bucket_q
+    for _ in range(100000):
+        if int(pointer.value) == bucket:
+            break
+        await bench.clocks(1)
+    while int(pointer.value) == bucket:
+        await bench.clocks(1)
+    await bench.clocks(300)
+    assert keys[0] not in bench.retired, "pinned way retired"
+    set_sweep(bench, 0)
+    bench.release_held()
+    await bench.drain()
+    await sweep_through(bench, bucket)
+    assert keys[0] in bench.retired, "way not retired once unpinned"
+
+
+@cocotb.test()
+async def test_sweep_meets_miss(dut):
+    bench = FlowBench(dut, seed=44, bucket_log2=T.SET_W + 1, dram_latency=(20, 60))
+    await bench.start(watchdog_cycles=400000)
+    bucket = bench.rng.randrange(8, 24)
+    old = await new_flow_in_state(bench, bucket, FS_SYN_ONLY)
+    live = await new_flow_in_state(bench, bucket, FS_ESTABLISHED)
+    await evict_with_pool(bench, bucket)
+    set_sweep(bench, 1, syn=300)
+    await bench.clocks(400)
+
+    # misses to the bucket while its visit holds the MSHR
+    sweep = bench.dut.u_flow.u_sweep
+    for _ in range(100000):
+        if int(sweep.bucket_q.value) == bucket and int(sweep.state_q.value) == 2:
+            break
+        await bench.clocks(1)
+    reads = len(bench.dram.read_log)
+    packets = [bench.send(live.key, ACK)] + [bench.send(bench.key_for(bucket), SYN) for _ in range(3)]
+    await bench.wait_packets(packets)
+    set_sweep(bench, 0)
+    await bench.clocks(300)
+    await bench.drain()
+    assert old.key in bench.retired, "idle way not retired"
+    assert packets[0].result["status"] == T.LK_HIT
+    assert all(packet.result["status"] == T.LK_NEW for packet in packets[1:])
+    bucket_reads = bench.dram.read_log[reads:].count(bench.cfg["bucket_base"] + 128 * bucket)
+    assert bucket_reads >= 2, "the misses did not wait for the visit"

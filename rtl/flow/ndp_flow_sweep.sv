@@ -1,0 +1,73 @@
+// Aging sweep pacing: one bucket visit every SWEEP_INTERVAL cycles, in bucket order.
+module ndp_flow_sweep
+  import ndp_pkg::*;
+(
+    input logic        clk,
+    input logic        rst_n,
+    input logic [15:0] interval,     // 0 stops the sweep
+    input logic [ 4:0] bucket_log2,
+    input logic        pause,        // disabled, table error or table clear
+
+    // VISIT REQUEST TO THE SET PIPELINE
+    output logic                valid,
+    input  logic                ready,
+    output logic [BUCKET_W-1:0] bucket,
+
+    // OUTCOME, two cycles after the request is taken
+    input logic taken,   // the visit holds the bucket's MSHR
+    input logic refused  // the bucket or the MSHRs are busy, ask again
+);
+
+  typedef enum logic [1:0] {
+    S_WAIT,
+    S_ASK,
+    S_FLY
+  } sweep_state_e;
+
+  sweep_state_e                state_q;
+  logic         [        15:0] wait_q;
+  logic         [BUCKET_W-1:0] bucket_q;
+  logic         [BUCKET_W-1:0] bucket_mask;
+
+  assign bucket_mask = ~({BUCKET_W{1'b1}} << bucket_log2);
+  assign valid       = state_q == S_ASK && !pause && interval != '0;
+  assign bucket      = bucket_q & bucket_mask;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      state_q  <= S_WAIT;
+      wait_q   <= '0;
+      bucket_q <= '0;
+    end else begin
+      case (state_q)
+        S_WAIT: begin
+          if (interval == '0) begin
+            wait_q <= '0;
+          end else if (wait_q >= interval - 16'd1) begin
+            state_q <= S_ASK;
+            wait_q  <= '0;
+          end else begin
+            wait_q <= wait_q + 16'd1;
+          end
+        end
+        S_ASK: begin
+          if (valid && ready) begin
+            state_q <= S_FLY;
+          end
+        end
+        S_FLY: begin
+          if (taken) begin
+            state_q  <= S_WAIT;
+            bucket_q <= (bucket_q + BUCKET_W'(1)) & bucket_mask;
+          end else if (refused) begin
+            state_q <= S_ASK;
+          end
+        end
+        default: begin
+          state_q <= S_WAIT;
+        end
+      endcase
+    end
+  end
+
+endmodule

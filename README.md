@@ -59,8 +59,8 @@ the host only after its verdict. Alerts leave on a 128-bit stream.
   loader, which reads a DFA image over AXI4 and writes every table copy at
   once.
 
-Not built yet: holding out-of-order segments, RST generation, the aging
-sweep and the table swap under traffic (`doc/known_issues.rst`).
+Not built yet: holding out-of-order segments, RST generation and the table
+swap under traffic (`doc/known_issues.rst`).
 
 ## Measured results
 
