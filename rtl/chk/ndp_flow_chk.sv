@@ -422,7 +422,7 @@ bind ndp_flow ndp_flow_chk u_flow_chk (
     .res_idx(u_mshr.res2_idx),
     .mshr_failed(u_mshr.failed_q),
     .read_error(read_error),
-    .read_error_idx(u_mshr.r_idx),
+    .read_error_idx(u_mshr.done_idx_q),
     .wb_alloc_en(wb_alloc_en),
     .wb_alloc_bucket(wb_alloc.bucket),
     .wb_alloc_dway(wb_alloc.dway),

@@ -75,94 +75,104 @@ module ndp_flow_mshr
   } mshr_state_e;
 
   // PER MSHR
-  mshr_state_e state_q[MSHRS];
-  logic [BUCKET_W-1:0] bucket_q[MSHRS];
-  logic [WAYS-1:0] cached_q[MSHRS];
-  logic [WAYS-1:0] tried_q[MSHRS];
-  logic stale_q[MSHRS];
-  logic head_syn_q[MSHRS];
-  logic [REST_KEY_W-1:0] key_rest_q[MSHRS];
-  logic [1:0] cand_q[MSHRS];
-  install_t install_q[MSHRS];
-  logic forced_q[MSHRS];
-  logic [MSHRS-1:0] sweep_q;  // aging visit of the bucket
-  logic [WAYS-1:0] sweep_left_q[MSHRS];  // ways still to judge
-  logic [WAYS-1:0] sweep_cached_q[MSHRS];  // cached when the bucket was read
-  logic [MSHRS-1:0] failed_q;  // table error: every replay forced
-  logic rerr_q[MSHRS];
-  logic fresh_q[MSHRS];
-  logic pinned_q[MSHRS];
-  lk_status_e fstatus_q[MSHRS];
-  reason_e freason_q[MSHRS];
-  logic [PARK_W-1:0] head_q[MSHRS];
-  logic [PARK_W-1:0] tail_q[MSHRS];
-  logic [COUNT_W-1:0] count_q[MSHRS];
-  logic [PARK_W-1:0] next_head_q[MSHRS];
-  logic [PARK_W-1:0] next_tail_q[MSHRS];
-  logic [COUNT_W-1:0] next_count_q[MSHRS];
-  logic [1:0] inflight_q[MSHRS];
-  logic beat_q[MSHRS];
+  mshr_state_e                  state_q          [MSHRS];
+  logic        [  BUCKET_W-1:0] bucket_q         [MSHRS];
+  logic        [      WAYS-1:0] cached_q         [MSHRS];
+  logic        [      WAYS-1:0] tried_q          [MSHRS];
+  logic                         stale_q          [MSHRS];
+  logic                         head_syn_q       [MSHRS];
+  logic        [REST_KEY_W-1:0] key_rest_q       [MSHRS];
+  logic        [           1:0] cand_q           [MSHRS];
+  install_t                     install_q        [MSHRS];
+  logic                         forced_q         [MSHRS];
+  logic        [      WAYS-1:0] sweep_left_q     [MSHRS];
+  logic        [      WAYS-1:0] sweep_cached_q   [MSHRS];
+  logic                         rerr_q           [MSHRS];
+  logic                         fresh_q          [MSHRS];
+  logic                         pinned_q         [MSHRS];
+  lk_status_e                   fstatus_q        [MSHRS];
+  reason_e                      freason_q        [MSHRS];
+  logic        [    PARK_W-1:0] head_q           [MSHRS];
+  logic        [    PARK_W-1:0] tail_q           [MSHRS];
+  logic        [   COUNT_W-1:0] count_q          [MSHRS];
+  logic        [    PARK_W-1:0] next_head_q      [MSHRS];
+  logic        [    PARK_W-1:0] next_tail_q      [MSHRS];
+  logic        [   COUNT_W-1:0] next_count_q     [MSHRS];
+  logic        [           1:0] inflight_q       [MSHRS];
+
+  // AGING VISITS AND TABLE ERRORS
+  logic        [     MSHRS-1:0] sweep_q;
+  logic        [     MSHRS-1:0] failed_q;
 
   // TABLE VIEW
-  logic [MSHRS-1:0] mshr_valid;
-  logic [MSHRS-1:0] mshr_walk;
-  logic mshr_free_valid;
-  logic [MSHR_W-1:0] mshr_free_idx;
-  logic replay_valid;
-  replay_t replay_req;
-  logic install_valid;
+  logic        [     MSHRS-1:0] mshr_valid;
+  logic        [     MSHRS-1:0] mshr_walk;
+  logic                         mshr_free_valid;
+  logic        [    MSHR_W-1:0] mshr_free_idx;
+  logic                         replay_valid;
+  replay_t                      replay_req;
+  logic                         install_valid;
 
   // PARK STORE AND OVERFLOW LIST
-  logic [PARK_W-1:0] walk_next;
-  logic ovf_busy;
-  logic ovf_walk;
-  logic ovf_want;
-  logic ovf_ready;
-  logic [PARK_W-1:0] ovf_head;
-  logic [BUCKET_W-1:0] ovf_bucket;
-  logic ovf_installing;
+  logic        [    PARK_W-1:0] walk_next;
+  logic                         ovf_busy;
+  logic                         ovf_walk;
+  logic                         ovf_want;
+  logic                         ovf_ready;
+  logic        [    PARK_W-1:0] ovf_head;
+  logic        [  BUCKET_W-1:0] ovf_bucket;
+  logic                         ovf_installing;
 
   // ARBITERS
-  logic [MSHRS-1:0] walk_req;
-  logic [MSHRS-1:0] walk_gnt;
-  logic [MSHR_W-1:0] walk_idx;
-  logic [MSHRS-1:0] inst_req;
-  logic [MSHRS-1:0] inst_gnt;
-  logic [MSHR_W-1:0] inst_idx;
-  logic [MSHRS-1:0] res_req;
-  logic [MSHRS-1:0] res_gnt;
-  logic [MSHR_W-1:0] res_idx;
-  logic res_start;
-  logic [MSHRS-1:0] ar_req;
-  logic [MSHRS-1:0] ar_gnt;
-  logic [MSHR_W-1:0] ar_idx;
-  logic ar_load;
+  logic        [     MSHRS-1:0] walk_req;
+  logic        [     MSHRS-1:0] walk_gnt;
+  logic        [    MSHR_W-1:0] walk_idx;
+  logic        [     MSHRS-1:0] inst_req;
+  logic        [     MSHRS-1:0] inst_gnt;
+  logic        [    MSHR_W-1:0] inst_idx;
+  logic        [     MSHRS-1:0] res_req;
+  logic        [     MSHRS-1:0] res_gnt;
+  logic        [    MSHR_W-1:0] res_idx;
+  logic                         res_start;
+  logic        [     MSHRS-1:0] ar_req;
+  logic        [     MSHRS-1:0] ar_gnt;
+  logic        [    MSHR_W-1:0] ar_idx;
+  logic                         ar_load;
 
   // RESOLVER
-  logic res2_valid;
-  logic [MSHR_W-1:0] res2_idx;
-  logic res_pickup;
-  logic res_found;
-  logic res_alloc;
-  logic res_full;
-  logic [1:0] res_way;
-  flow_state_e res_way_state;
-  logic [TIME_W-1:0] res_way_last;
+  logic                         res2_valid;
+  logic        [    MSHR_W-1:0] res2_idx;
+  logic                         res_pickup;
+  logic                         res_found;
+  logic                         res_alloc;
+  logic                         res_full;
+  logic        [           1:0] res_way;
+  flow_state_e                  res_way_state;
+  logic        [    TIME_W-1:0] res_way_last;
 
-  // READ DATA
-  logic [MSHR_W-1:0] r_idx;
-  logic r_error;
-  logic r_fire;
-  logic r_bucket;
-  logic r_record;
-  logic r_rest_match;
-  logic key_we;
-  logic [MSHR_W-1:0] key_waddr;
-  flow_key_t key_wdata;
-  logic wb_hit[MSHRS];
-  logic [1:0] sweep_next[MSHRS];
-  logic [WAYS-1:0] res_aged;
-  logic [MSHRS-1:0] evict_stale;
+  // READ RESPONSE, DECODE AND DECODED LAST BEAT
+  logic                         resp_valid_q;
+  logic        [    MSHR_W-1:0] resp_idx_q;
+  logic                         resp_last_q;
+  logic                         resp_error_q;
+  logic        [    DATA_W-1:0] resp_data_q;
+  logic                         resp_bucket;
+  logic                         resp_record;
+  logic                         resp_burst_error;
+  logic                         resp_rest_match;
+  logic                         done_valid_q;
+  logic        [    MSHR_W-1:0] done_idx_q;
+  logic                         done_error_q;
+  logic                         done_match_q;
+
+  // KEYS, WRITE-BACK HITS AND SWEEP
+  logic                         key_we;
+  logic        [    MSHR_W-1:0] key_waddr;
+  flow_key_t                    key_wdata;
+  logic                         wb_hit           [MSHRS];
+  logic        [           1:0] sweep_next       [MSHRS];
+  logic        [      WAYS-1:0] res_aged;
+  logic        [     MSHRS-1:0] evict_stale;
 
   // TABLE VIEW
   always_comb begin
@@ -368,12 +378,37 @@ module ndp_flow_mshr
   logic [AXI_ID_W-1:0] unused_rid;
   /* verilator lint_on UNUSEDSIGNAL */
   assign unused_rid = rid;
-  assign r_idx    = rid[MSHR_W-1:0];
-  assign r_fire   = rvalid && rready;
-  assign r_bucket = r_fire && state_q[r_idx] == M_R_BUCKET;
-  assign r_record = r_fire && state_q[r_idx] == M_R_RECORD;
-  assign r_error  = r_fire && (rerror || rerr_q[r_idx]);
-  assign read_error = r_error && rlast;
+  // The response is registered, then decoded against the state of the
+  // registered MSHR index, and only the decoded last beat updates the MSHR.
+  // Bursts are two beats, so rlast tells the beat.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      resp_valid_q <= 1'b0;
+      done_valid_q <= 1'b0;
+    end else begin
+      resp_valid_q <= rvalid && rready;
+      done_valid_q <= resp_valid_q && resp_last_q;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    resp_idx_q   <= rid[MSHR_W-1:0];
+    resp_last_q  <= rlast;
+    resp_error_q <= rerror;
+    resp_data_q  <= rdata;
+    done_idx_q   <= resp_idx_q;
+    done_error_q <= resp_burst_error;
+    done_match_q <= resp_rest_match;
+    if (resp_valid_q && !resp_last_q) begin
+      rerr_q[resp_idx_q] <= resp_error_q;
+    end
+  end
+
+  assign resp_bucket      = resp_valid_q && state_q[resp_idx_q] == M_R_BUCKET;
+  assign resp_record      = resp_valid_q && state_q[resp_idx_q] == M_R_RECORD;
+  assign resp_burst_error = resp_error_q || rerr_q[resp_idx_q];
+  assign resp_rest_match  = resp_data_q[REST_LSB-DATA_W+:REST_KEY_W] == key_rest_q[resp_idx_q];
+  assign read_error       = done_valid_q && done_error_q;
 
   always_ff @(posedge clk) begin
     rready <= rst_n;
@@ -384,9 +419,9 @@ module ndp_flow_mshr
       .DEPTH(MSHRS)
   ) u_rec0_ram (
       .clk  (clk),
-      .we   (r_record && !beat_q[r_idx]),
-      .waddr(r_idx),
-      .wdata(rdata),
+      .we   (resp_record && !resp_last_q),
+      .waddr(resp_idx_q),
+      .wdata(resp_data_q),
       .re   (rec_re),
       .raddr(rec_ridx),
       .rdata(rec_rdata[DATA_W-1:0])
@@ -397,15 +432,13 @@ module ndp_flow_mshr
       .DEPTH(MSHRS)
   ) u_rec1_ram (
       .clk  (clk),
-      .we   (r_record && beat_q[r_idx]),
-      .waddr(r_idx),
-      .wdata(rdata),
+      .we   (resp_record && resp_last_q),
+      .waddr(resp_idx_q),
+      .wdata(resp_data_q),
       .re   (rec_re),
       .raddr(rec_ridx),
       .rdata(rec_rdata[RECORD_W-1:DATA_W])
   );
-
-  assign r_rest_match = rdata[REST_LSB-DATA_W+:REST_KEY_W] == key_rest_q[r_idx];
 
   // RESOLVER
   ndp_flow_resolve u_resolve (
@@ -416,10 +449,10 @@ module ndp_flow_mshr
       .timeouts   (timeouts),
       .start      (res_start),
       .start_idx  (res_idx),
-      .copy_we    (r_bucket),
-      .copy_beat  (beat_q[r_idx]),
-      .copy_idx   (r_idx),
-      .copy_wdata (rdata),
+      .copy_we    (resp_bucket),
+      .copy_beat  (resp_last_q),
+      .copy_idx   (resp_idx_q),
+      .copy_wdata (resp_data_q),
       .key_we     (key_we),
       .key_waddr  (key_waddr),
       .key_wdata  (key_wdata[TAG_KEY_W-1:0]),
@@ -476,10 +509,8 @@ module ndp_flow_mshr
         forced_q[m]     <= 1'b0;
         failed_q[m]     <= 1'b0;
         sweep_q[m]      <= 1'b0;
-        rerr_q[m]       <= 1'b0;
         fresh_q[m]      <= 1'b0;
         pinned_q[m]     <= 1'b0;
-        beat_q[m]       <= 1'b0;
         cached_q[m]     <= '0;
         tried_q[m]      <= '0;
       end
@@ -559,18 +590,14 @@ module ndp_flow_mshr
           M_AR_BUCKET: begin
             if (ar_load && ar_idx == MSHR_W'(m)) begin
               st = M_R_BUCKET;
-              beat_q[m]  <= 1'b0;
-              rerr_q[m]  <= 1'b0;
               stale_q[m] <= evict_stale[m];
             end
           end
           M_R_BUCKET: begin
-            if (r_fire && r_idx == MSHR_W'(m)) begin
-              beat_q[m] <= 1'b1;
-              rerr_q[m] <= r_error;
-              if (rlast && (r_error || table_error)) begin
+            if (done_valid_q && done_idx_q == MSHR_W'(m)) begin
+              if (done_error_q || table_error) begin
                 fail = 1'b1;
-              end else if (rlast) begin
+              end else begin
                 st = (stale_q[m] || evict_stale[m]) ? M_WAIT_WB : M_RESOLVE;
               end
             end
@@ -628,18 +655,14 @@ module ndp_flow_mshr
           M_AR_RECORD: begin
             if (ar_load && ar_idx == MSHR_W'(m)) begin
               st = M_R_RECORD;
-              beat_q[m] <= 1'b0;
-              rerr_q[m] <= 1'b0;
             end
           end
           M_R_RECORD: begin
-            if (r_fire && r_idx == MSHR_W'(m)) begin
-              beat_q[m] <= 1'b1;
-              rerr_q[m] <= r_error;
-              if (rlast && (r_error || table_error)) begin
+            if (done_valid_q && done_idx_q == MSHR_W'(m)) begin
+              if (done_error_q || table_error) begin
                 fail = 1'b1;
-              end else if (rlast) begin
-                if (r_rest_match) begin
+              end else begin
+                if (done_match_q) begin
                   st = M_INSTALL;
                 end else begin
                   st = (stale_q[m] || evict_stale[m]) ? M_WAIT_WB : M_RESOLVE;
