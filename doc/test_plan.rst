@@ -122,7 +122,13 @@ Unit tests
        (SYN takeover of a cached way, write-back racing a bucket read, replay
        order, reset command against a pin release, full park store, double
        eviction, IPv6 key-rest collisions), and the takeover of the oldest
-       DRAM-only SYN-only way
+       DRAM-only SYN-only way; SLVERR injected on a bucket read, a record
+       read and a write-back, with the table-full outcome until a table
+       clear; a miss merged from the write-back buffer while its write is
+       pending, with a miss of the same bucket waiting for it; the aging
+       sweep retiring SYN-only, established and closed ways by their
+       timeouts, a cached way, skipping a pinned way, and meeting misses of
+       the bucket it visits
    * - ``dv/unit/scan``
      - the DFA loop byte by byte across packets against a Python DFA, match
        lists and actions, CRC-32C records, blocked directions, generation

@@ -46,7 +46,7 @@ module ndp_flow_mshr
     output logic idle
 );
 
-  // Only the table bases, the bucket count and the miss policies are used here.
+  // Only the table bases, the miss policies and the timeouts are used here.
   /* verilator lint_off UNUSEDSIGNAL */
   cfg_t unused_cfg;
   /* verilator lint_on UNUSEDSIGNAL */

@@ -34,8 +34,10 @@ the host only after its verdict. Alerts leave on a 128-bit stream.
 - A keyed Toeplitz hash of the canonical bidirectional key, a DRAM flow
   table of four-way buckets with 32-byte tags and 128-byte records, and a
   four-way write-back context cache with pipelined misses through the MSHR
-  file, in-order replay of waiting packets, write-back of dirty victims and
-  a table-clear command.
+  file, in-order replay of waiting packets, write-back of dirty victims,
+  misses served from the write-back buffer, an aging sweep that frees idle
+  ways, the table-full outcome after a DRAM error response and a table-clear
+  command.
 - Per-direction TCP tracking with scaled windows and sequence wrap: the
   handshake, in-order segments, out-of-window segments and ACKs, RSTs
   honoured only at N, SYNs on established and closed flows, four
