@@ -132,6 +132,8 @@ async def random_traffic(dut, seed, bucket_log2, flows, packets, hold=0.0, ready
         await bench.clocks(rng.randint(0, 3))
         if bench.held and rng.random() < 0.01:
             bench.release_held()
+    # packets served after this would hold pins that nothing releases
+    bench.hold_fraction = 0.0
     bench.release_held()
     await settle(bench, sent)
     dut._log.info(f"hits {bench.hits} fills {bench.misses} write-backs {bench.write_backs} "
