@@ -42,15 +42,14 @@ Verification gaps
 Timing
 ------
 
-* The large build meets 400 MHz only by the synthesis layout estimate (+75
-  ps, ``make synth``). With ideal clocks and unbuffered wide nets the MSHR
-  response path of ndp_flow misses by 2,024 ps, the image loader's by 983 ps,
-  the dispatcher's queue address by 368 ps and a table copy's macro address
-  by 77 ps. Two attempts were made (the second added a register slice on the
-  read data channel). Layout has not been run, so neither figure is
-  confirmed.
+* The large build meets 400 MHz only by the synthesis layout estimate (+13
+  ps, ``make synth``). With ideal clocks and unbuffered wide nets the table
+  error flag of ndp_flow misses by 1,119 ps on its way into the MSHR state
+  and the dispatcher's queue address by 453 ps. ndp_regs, ndp_scan, the AXI
+  arbiter, ndp_parse and ndp_tcp miss by 229 ps or less. Layout has not
+  been run, so neither figure is confirmed.
 * The write-address select of ``ndp_ram_dp`` sits in the DFA table loop; the
-  loop still closes with +698 ps unbuffered.
+  loop still closes with +646 ps unbuffered.
 * The image loader releases the scan pause one cycle before the generation
   and start state advance; the engines tolerate the skew.
 
