@@ -487,14 +487,21 @@ cell count (cells of accepted packets not yet released).
 * A miss takes the bucket's MSHR (one per bucket). Later packets of uncached
   flows of that bucket park behind it in arrival order. When the parked
   descriptor store is full the lookup stalls.
-* The MSHR reads the bucket once every write in flight to that bucket has
-  its response, overlays the cached ways (the on-chip copy is
-  authoritative), reads the record of a tag match and installs the flow in
-  an unpinned way of the set (invalid first, then SYN-only, then the way
-  that the set's tree pseudo-LRU names), writing back a dirty victim. The waiting packets of that
-  flow then replay in arrival order ahead of any newer packet of the flow.
-  A miss to a flow whose record is being written back therefore waits for
-  that write and reads the record from DRAM.
+* The MSHR reads the bucket once every write-back of that bucket, queued or
+  in flight, has its responses, overlays the cached ways (the on-chip copy
+  is authoritative), reads the record of a tag match and installs the flow
+  in an unpinned way of the set (invalid first, then SYN-only, then the way
+  that the set's tree pseudo-LRU names), writing back a dirty victim. The
+  waiting packets of that flow then replay in arrival order ahead of any
+  newer packet of the flow.
+* A miss that opens the MSHR of its bucket while its flow's record waits in
+  the write-back buffer takes the record from there (a merge). It reads
+  nothing from DRAM, installs the flow at its old way with the buffered
+  state and last-seen time, and marks the entry dirty. The buffered write
+  still goes out, and a dirty entry whose way still has a write in the
+  buffer is not chosen as a victim until that write has its responses.
+  Packets of other flows parked behind a merge are resolved afterwards from
+  a new bucket read.
 * A SYN (SYN set, ACK clear) of an unknown flow takes a free way of its
   bucket, else the oldest SYN-only way held in DRAM alone (not cached and
   not being written back), whose flow is lost. At most two such ways of a
@@ -515,13 +522,17 @@ cell count (cells of accepted packets not yet released).
   ``BUCKET_LOG2`` with zeros and invalidates the cache without write-back. It
   must only be issued while disabled and idle.
 * An error response (SLVERR or DECERR) on any flow-table read or write is a
-  table error. It is counted, sets ``STATUS.table_error`` and
+  table error. Each read burst with an error beat and each write response
+  with an error counts once. A table error sets ``STATUS.table_error`` and
   ``INT_STATUS.table_error``, and from then on until the next table clear
   the block treats every lookup that misses the cache as a full table
   (``POLICY.fail_closed`` decides between untracked and ``TABLE_FULL``).
-  Packets waiting on the failed read take the same outcome. Cached flows go
-  on, and a way whose write-back failed is never read back from DRAM
-  without a flagged restart.
+  This covers every packet parked on the failed read and every packet whose
+  miss has not finished its DRAM reads, while a miss that finished them
+  before the error installs as usual. Cached flows go on, and no DRAM way is
+  read again, so a way whose write-back failed never resumes without a
+  flagged restart. The table clear ends the error when it starts, and an
+  error on one of its own writes sets it again.
 * Packets of a flow keep their order when it moves from untracked to
   tracked. A tracked packet that finds no other packet of its flow direction
   waiting for an engine is not given to an engine until every untracked
@@ -529,6 +540,40 @@ cell count (cells of accepted packets not yet released).
   [2:0]) has its verdict. A tracked packet queued behind another packet of
   its direction follows that packet, and untracked packets queued after a
   tracked packet never delay it.
+
+Aging sweep
+~~~~~~~~~~~
+
+The aging sweep visits the buckets in order, 0 to 2^\ ``BUCKET_LOG2`` - 1,
+then wraps to 0. The next visit is requested ``SWEEP_INTERVAL`` cycles after
+the previous one took its MSHR. With ``SWEEP_INTERVAL`` = 0 the sweep stops,
+and it also waits while ``CTRL.enable`` is 0, during a table clear and while
+a table error is set. The sweep keeps its position while it waits and
+starts from bucket 0 after reset.
+
+* A visit takes the bucket's MSHR as a miss does. While the bucket already
+  has an MSHR, no MSHR is free or misses wait for one, the visit asks again
+  later, so it is ordered against the misses and write-backs of its bucket.
+* The visit reads the bucket once no write-back of it is queued or in
+  flight. A way is idle when (``now`` - last seen) mod 2^16 is greater than
+  the timeout of its state: ``TIMEOUT_SYN`` for SYN-only, ``TIMEOUT_EST``
+  for established and ``TIMEOUT_CLOSED`` for closed ways. Free ways are
+  skipped.
+* A way held in DRAM alone is judged by its DRAM tag. A cached way is
+  judged by its on-chip state and last-seen time, and it is retired only
+  while no packet pins it, in which case its cache entry is invalidated
+  without write-back. A pinned way is skipped. A way that was cached when
+  the bucket was read and has been evicted since is skipped too.
+* The last-seen time of a cached way is the DRAM tag's on a fill from DRAM,
+  the buffered tag's on a merge, ``now`` for a new flow, and ``now`` again at
+  every hit.
+* Retiring a way writes its tag as zero (free), one 64-byte write whose
+  byte strobes cover that tag alone, and leaves its record as it was. The
+  ways of a visit are retired one at a time, each waiting for a free
+  write-back slot. Each retired way pulses ``aged_evt`` (counter 58).
+* Misses to the bucket that arrive during a visit park behind its MSHR.
+  When the visit ends they replay and are resolved from a new bucket read,
+  which waits for the visit's tag writes.
 
 TCP classes
 -----------
@@ -996,8 +1041,7 @@ frames forwarded, 2 frames sent to the host, 3 alerts sent, 4 alerts lost,
 responses, 57 segments taken into the out-of-order table, 58 ways retired
 by the aging sweep, 59 RSTs generated.
 
-The aging timeouts and ``TIME_PRESCALE`` set the last-seen time; the aging
-sweep that uses the timeouts is not built yet.
+The three timeouts are used by the aging sweep (section Flow table).
 
 Ordering and collisions
 -----------------------
@@ -1013,9 +1057,11 @@ Ordering and collisions
 * Two misses to one bucket: the second waits for the first's MSHR and is then
   resolved from the MSHR's copy of the bucket, so two new flows never take
   the same way.
-* A miss to a flow whose record is being written back takes the record from
-  the write-back buffer; a bucket read waits for any write to the same bucket
-  in flight.
+* A miss that opens an MSHR for a flow in the write-back buffer takes the
+  record from the buffer. A bucket read waits until no write-back of its
+  bucket is queued or in flight, and a write-back of a bucket waits while a
+  read of that bucket is in flight. A tag update is one 64-byte write beat
+  whose byte strobes cover only the 32-byte tag.
 * A cache entry is filled or written back only while no packet pins it. A
   reset-flow command holds a pin from its lookup until ndp_tcp's write for
   it lands, so that write cannot reach a refilled entry. Two

@@ -10,17 +10,12 @@ Features not built yet
 * Out-of-order segments are not held. A segment beyond N inside the window
   is dropped with ``OOO_TABLE``, because the out-of-order table of ndp_disp is
   not built.
-* The aging sweep is not built. The timeout registers exist but no idle flow
-  is retired, so a full bucket stays full until a table clear.
-* A miss to a flow whose record is being written back waits for that write
-  and reads DRAM, instead of taking the record from the write-back buffer.
 * The table swap under traffic is not built. An image load must be issued
   while no traffic flows; the loader stages 256 rows, not the 640 that the
   review of the two-beat buckets asks for.
 * Held segments pinning at most three ways of a set (review case P2) and the
   freeing of a closed flow's held segments (C4) wait for the out-of-order
   table.
-* RRESP and BRESP errors on the flow table's reads and writes are ignored.
 * The 50 Gb/s and 10 Gb/s IMIX targets over 200,000 cycles, the 30%
   random-SYN target and the table-swap pause target have no test yet. The
   dispatch part of review case B5 (per-engine load and queue depth with 32
@@ -95,16 +90,15 @@ Verification gaps
 Timing
 ------
 
-* The large build meets 400 MHz only by the synthesis layout estimate (+75
-  ps, ``make synth``). With ideal clocks and unbuffered wide nets the MSHR
-  response path of ndp_flow misses by 2,024 ps, the image loader's by 983 ps
-  and a table copy's macro address by 77 ps. The dispatcher meets the clock
-  with 176 ps to spare since its queue requests are registered ahead of the
-  arrays. Two attempts were made (the second added a register slice on the
-  read data channel). Layout has not been run, so neither figure is
-  confirmed.
+* The large build meets 400 MHz only by the synthesis layout estimate (+13
+  ps, ``make synth``). With ideal clocks and unbuffered wide nets the table
+  error flag of ndp_flow misses by 1,119 ps on its way into the MSHR state.
+  The dispatcher meets the clock (+176 ps) since its queue requests are
+  registered ahead of the arrays. ndp_regs, ndp_scan, the AXI
+  arbiter, ndp_parse and ndp_tcp miss by 229 ps or less. Layout has not
+  been run, so neither figure is confirmed.
 * The write-address select of ``ndp_ram_dp`` sits in the DFA table loop; the
-  loop still closes with +698 ps unbuffered.
+  loop still closes with +646 ps unbuffered.
 * The image loader releases the scan pause one cycle before the generation
   and start state advance; the engines tolerate the skew.
 

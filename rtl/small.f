@@ -28,10 +28,13 @@ rtl/pbuf/ndp_pbuf.sv
 rtl/pbuf/ndp_pbuf_alloc.sv
 rtl/pbuf/ndp_pbuf_wr.sv
 rtl/flow/ndp_flow.sv
+rtl/flow/ndp_flow_arrays.sv
 rtl/flow/ndp_flow_hash.sv
 rtl/flow/ndp_flow_mshr.sv
+rtl/flow/ndp_flow_park.sv
 rtl/flow/ndp_flow_resolve.sv
 rtl/flow/ndp_flow_store.sv
+rtl/flow/ndp_flow_sweep.sv
 rtl/flow/ndp_flow_tags.sv
 rtl/flow/ndp_flow_wb.sv
 rtl/tcp/ndp_tcp.sv

@@ -2,7 +2,10 @@
 module ndp_flow_chk
   import ndp_pkg::*;
   import ndp_flow_pkg::*;
-(
+#(
+    parameter int BUCKET_LSB = 7,
+    parameter int LINE_W     = AXI_ADDR_W - BUCKET_LSB
+) (
     input logic clk,
     input logic rst_n,
 
@@ -37,6 +40,10 @@ module ndp_flow_chk
     input logic      [       MSHR_W-1:0] install_mshr,
     input logic      [     BUCKET_W-1:0] install_bucket,
     input logic      [              1:0] install_dway,
+    input logic                          install_merge,
+    input logic                          merge_held,
+    input logic                          swept_cached,     // a cached way is retired
+    input logic      [        PIN_W-1:0] swept_pin,
     input logic                          pin_cells_op,
     input logic      [   CELL_CNT_W-1:0] cells_count,
     input logic      [FRAME_CELLS_W-1:0] cells_sub,
@@ -58,6 +65,9 @@ module ndp_flow_chk
     input logic [   MSHRS-1:0]               mshr_moving,      // walks, installs or reads a record
     input logic                              res_valid,
     input logic [  MSHR_W-1:0]               res_idx,
+    input logic [   MSHRS-1:0]               mshr_failed,      // walking out a table error
+    input logic                              read_error,
+    input logic [  MSHR_W-1:0]               read_error_idx,
 
     // WRITE-BACK BUFFER
     input logic                  wb_alloc_en,
@@ -80,7 +90,16 @@ module ndp_flow_chk
     input logic [AXI_ADDR_W-1:0] araddr,
     input logic                  awvalid,
     input logic                  awready,
-    input logic [  AXI_ID_W-1:0] awid
+    input logic [  AXI_ID_W-1:0] awid,
+    input logic [    LINE_W-1:0] aw_line,
+    input logic [           7:0] awlen,
+    input logic                  rvalid,
+    input logic                  rready,
+    input logic                  rlast,
+    input logic [  AXI_ID_W-1:0] rid,
+    input logic                  bvalid,
+    input logic                  bready,
+    input logic [  AXI_ID_W-1:0] bid
 );
 
   logic [   MSHRS-1:0] alloc_match;
@@ -89,11 +108,21 @@ module ndp_flow_chk
   logic [WB_SLOTS-1:0] wb_same_way;
   logic [WB_SLOTS-1:0] wb_install_way;
   logic [   MSHRS-1:0] replay_guard_q;
-  logic [ ENTRY_W-1:0] replay_entry_q [MSHRS];
+  logic [ ENTRY_W-1:0] replay_entry_q   [   MSHRS];
   logic [   MSHRS-1:0] guard_hit;
   logic [   MSHRS-1:0] read_raced_q;
   logic [   MSHRS-1:0] read_raced;
   logic [   MSHRS-1:0] bucket_ar;
+  logic [   MSHRS-1:0] failed_walking;
+
+  // DRAM ACCESSES IN FLIGHT, by bucket line
+  logic [   MSHRS-1:0] bucket_read_q;
+  logic [  LINE_W-1:0] read_line_q      [   MSHRS];
+  logic [WB_SLOTS-1:0] tag_write_q;
+  logic [  LINE_W-1:0] write_line_q     [WB_SLOTS];
+  logic [         1:0] slot_out_q       [WB_SLOTS];
+  logic [WB_SLOTS-1:0] read_meets_write;
+  logic                tag_aw;
 
   always_comb begin
     for (int m = 0; m < MSHRS; m++) begin
@@ -101,6 +130,7 @@ module ndp_flow_chk
       guard_hit[m] = replay_guard_q[m] && mshr_walk[m] && replay_entry_q[m] == new_hit_entry;
       read_raced[m]  = read_raced_q[m] ||
                        (wb_alloc_en && mshr_valid[m] && mshr_bucket[m] == wb_alloc_bucket);
+      failed_walking[m] = !mshr_failed[m] || mshr_walk[m];
       bucket_ar[m]   = arvalid && arready && arid == AXI_ID_W'(m) &&
                        araddr == bucket_base + (AXI_ADDR_W'(mshr_bucket[m]) << 7);
     end
@@ -150,6 +180,66 @@ module ndp_flow_chk
       end
     end
   end
+
+  // BUS TRACKING
+  assign tag_aw = awvalid && awready && awid != CLEAR_ID && awlen == 8'd0;
+
+  always_comb begin
+    for (int s = 0; s < WB_SLOTS; s++) begin
+      read_meets_write[s] = 1'b0;
+      for (int m = 0; m < MSHRS; m++) begin
+        if (bucket_read_q[m] && tag_write_q[s] && read_line_q[m] == write_line_q[s]) begin
+          read_meets_write[s] = 1'b1;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      bucket_read_q <= '0;
+      tag_write_q   <= '0;
+      for (int s = 0; s < WB_SLOTS; s++) begin
+        slot_out_q[s] <= '0;
+      end
+    end else begin
+      for (int m = 0; m < MSHRS; m++) begin
+        if (bucket_ar[m]) begin
+          bucket_read_q[m] <= 1'b1;
+          read_line_q[m]   <= araddr[AXI_ADDR_W-1:BUCKET_LSB];
+        end else if (rvalid && rready && rlast && rid == AXI_ID_W'(m)) begin
+          bucket_read_q[m] <= 1'b0;
+        end
+      end
+      for (int s = 0; s < WB_SLOTS; s++) begin
+        logic [1:0] count;
+        count = slot_out_q[s];
+        if (awvalid && awready && awid == AXI_ID_W'(s)) begin
+          count = count + 2'd1;
+        end
+        if (bvalid && bready && bid == AXI_ID_W'(s)) begin
+          count = count - 2'd1;
+        end
+        slot_out_q[s] <= count;
+        if (tag_aw && awid == AXI_ID_W'(s)) begin
+          tag_write_q[s]  <= 1'b1;
+          write_line_q[s] <= aw_line;
+        end else if (count == '0) begin
+          tag_write_q[s] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  // TABLE ERRORS
+  // an MSHR whose read failed walks its packets out next
+  a_error_walks :
+  assert property (@(posedge clk) disable iff (!rst_n) read_error |=> mshr_walk[$past(
+      read_error_idx
+  )]);
+
+  a_failed_walks :
+  assert property (@(posedge clk) disable iff (!rst_n) failed_walking == '1);
 
   // PINS
   a_pin_underflow :
@@ -201,7 +291,20 @@ module ndp_flow_chk
   assert property (@(posedge clk) disable iff (!rst_n) install_take |-> way_cached == '0);
 
   a_way_not_in_wb :
-  assert property (@(posedge clk) disable iff (!rst_n) install_take |-> wb_install_way == '0);
+  assert property (@(posedge clk) disable iff (!rst_n)
+    install_take && !install_merge |-> wb_install_way == '0);
+
+  // AGING SWEEP
+  a_swept_unpinned :
+  assert property (@(posedge clk) disable iff (!rst_n) swept_cached |-> swept_pin == '0);
+
+  // the slot a merge takes its record from is kept until the store reads it
+  a_merge_held :
+  assert property (@(posedge clk) disable iff (!rst_n) install_take && install_merge |-> merge_held);
+
+  // a bucket read and a tag write of one bucket are never in flight together
+  a_read_apart_from_write :
+  assert property (@(posedge clk) disable iff (!rst_n) read_meets_write == '0);
 
   a_one_wb_per_way :
   assert property (@(posedge clk) disable iff (!rst_n) wb_alloc_en |-> wb_same_way == '0);
@@ -277,15 +380,16 @@ bind ndp_flow ndp_flow_chk u_flow_chk (
     .hit_vec(u_tags.hit_vec),
     .cmd_valid(cmd_valid),
     .cmd_ready(u_store.cmd_ready),
-    .park_en(park_en),
-    .park_new(park_new),
-    .park_free_valid(park_free_valid),
+    .park_en(tags_out.park_en),
+    .park_new(tags_out.park_new),
+    .park_free_valid(mshr_view.park_free_valid),
     .tag_read       (u_tags.stage2.op inside {ndp_flow_pkg::OP_REPLAY, ndp_flow_pkg::OP_INSTALL,
-                                            ndp_flow_pkg::OP_RESET, ndp_flow_pkg::OP_NEW}),
+                                            ndp_flow_pkg::OP_RESET, ndp_flow_pkg::OP_NEW,
+                                            ndp_flow_pkg::OP_SWEEP}),
     .stage2_set(u_tags.stage2.set),
     .set_dirty(u_tags.set_dirty),
-    .valid_now(u_tags.valid_q[u_tags.stage2.set]),
-    .dirty_now(u_tags.dirty_q[u_tags.stage2.set]),
+    .valid_now(u_tags.u_arrays.valid_q[u_tags.stage2.set]),
+    .dirty_now(u_tags.u_arrays.dirty_q[u_tags.stage2.set]),
     .tag_we(u_tags.tag_we),
     .tag_wdata(u_tags.tag_wdata),
     .new_hit(u_tags.stage2.op == ndp_flow_pkg::OP_NEW && u_tags.cmd_valid),
@@ -294,28 +398,35 @@ bind ndp_flow ndp_flow_chk u_flow_chk (
     .install_mshr(u_tags.stage2.install.mshr),
     .install_bucket(u_tags.stage2.install.bucket),
     .install_dway(u_tags.stage2.install.dway),
+    .install_merge(u_tags.stage2.install.kind == ndp_flow_pkg::FILL_MERGE),
+    .merge_held(u_wb.hold_q[u_tags.stage2.install.wb_slot]),
+    .swept_cached(u_tags.sweep_go && u_tags.stage2.install.cached),
+    .swept_pin(u_tags.stage2_meta.way[u_tags.sweep_way].pin),
     .pin_cells_op(u_tags.stage2.op == ndp_flow_pkg::OP_PIN_REL),
     .cells_count(u_tags.stage2_meta.way[u_tags.stage2.way].cells),
     .cells_sub(u_tags.stage2.pin.cells_sub),
-    .replay_offered (u_tags.replay_valid && u_tags.sel_producer && !u_tags.tcp_valid &&
+    .replay_offered (u_tags.from_mshr.replay_valid && u_tags.sel_producer && !u_tags.tcp_valid &&
                    !u_tags.pin_valid),
     .replay_grant(u_tags.replay_grant),
     .tcp_wr_valid(tcp_wr.valid),
     .pin_rel_valid(pin_rel.valid),
     .pin_rel_ready(pin_rel.ready),
-    .alloc_en(alloc_en),
-    .alloc_bucket(alloc_bucket),
-    .mshr_valid(mshr_valid),
-    .mshr_bucket(mshr_bucket),
-    .mshr_free_valid(mshr_free_valid),
-    .mshr_walk(mshr_walk),
+    .alloc_en(tags_out.alloc_en),
+    .alloc_bucket(tags_out.alloc_bucket),
+    .mshr_valid(mshr_view.valid),
+    .mshr_bucket(mshr_view.bucket),
+    .mshr_free_valid(mshr_view.free_valid),
+    .mshr_walk(mshr_view.walk),
     .mshr_moving(u_mshr.mshr_walk | u_mshr.inst_req | u_mshr.ar_req),
     .res_valid(u_mshr.res2_valid),
     .res_idx(u_mshr.res2_idx),
+    .mshr_failed(u_mshr.failed_q),
+    .read_error(read_error),
+    .read_error_idx(u_mshr.done_idx_q),
     .wb_alloc_en(wb_alloc_en),
     .wb_alloc_bucket(wb_alloc.bucket),
     .wb_alloc_dway(wb_alloc.dway),
-    .wb_busy(wb_busy),
+    .wb_busy(wb_view.pending),
     .wb_bucket(u_wb.slot_bucket_q),
     .wb_dway(u_wb.slot_dway_q),
     .bucket_base(cfg.bucket_base),
@@ -328,5 +439,14 @@ bind ndp_flow ndp_flow_chk u_flow_chk (
     .araddr(axi.araddr),
     .awvalid(axi.awvalid),
     .awready(axi.awready),
-    .awid(axi.awid)
+    .awid(axi.awid),
+    .aw_line(axi.awaddr[ndp_pkg::AXI_ADDR_W-1:7]),
+    .awlen(axi.awlen),
+    .rvalid(axi.rvalid),
+    .rready(axi.rready),
+    .rlast(axi.rlast),
+    .rid(axi.rid),
+    .bvalid(axi.bvalid),
+    .bready(axi.bready),
+    .bid(axi.bid)
 );

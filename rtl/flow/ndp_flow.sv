@@ -27,88 +27,61 @@ module ndp_flow
 );
 
   // HASH TO SET PIPELINE
-  logic                                   hashed_valid;
-  logic                                   hashed_ready;
-  desc_t                                  hashed_desc;
-  logic      [        31:0]               hashed_hash;
+  logic                      hashed_valid;
+  logic                      hashed_ready;
+  desc_t                     hashed_desc;
+  logic       [        31:0] hashed_hash;
 
   // SET PIPELINE AND MSHR FILE
-  logic                                   tcp_to_tags;
-  logic                                   pin_to_tags;
-  logic                                   store_tcp_ready;
-  logic                                   replay_valid;
-  replay_t                                replay_req;
-  logic                                   replay_grant;
-  desc_t                                  replay_desc;
-  logic                                   install_valid;
-  install_t                               install_req;
-  logic                                   install_grant;
-  flow_key_t                              install_key;
-  logic      [   MSHRS-1:0]               mshr_valid;
-  logic      [   MSHRS-1:0][BUCKET_W-1:0] mshr_bucket;
-  logic      [   MSHRS-1:0]               mshr_walk;
-  logic      [   MSHRS-1:0]               mshr_reading;
-  logic                                   mshr_free_valid;
-  logic      [  MSHR_W-1:0]               mshr_free_idx;
-  logic                                   park_free_valid;
-  logic      [  PARK_W-1:0]               park_free_slot;
-  logic                                   park_en;
-  logic                                   park_new;
-  logic                                   park_ovf;
-  logic                                   replay_free;
-  logic                                   replay_ovf;
-  logic                                   ovf_busy;
-  logic                                   ovf_walk;
-  logic                                   alloc_en;
-  logic      [  MSHR_W-1:0]               park_mshr;
-  logic      [  PARK_W-1:0]               park_slot;
-  desc_t                                  park_desc;
-  logic      [BUCKET_W-1:0]               alloc_bucket;
-  logic      [    WAYS-1:0]               alloc_cached;
-  logic                                   replay_done;
-  logic                                   replay_repark;
-  logic      [  MSHR_W-1:0]               replay_mshr;
-  logic      [  PARK_W-1:0]               replay_slot;
-  flow_key_t                              replay_done_key;
-  logic                                   replay_done_syn;
-  logic                                   install_done;
-  logic                                   install_ok;
-  logic      [  MSHR_W-1:0]               install_mshr;
-  logic                                   evict_en;
-  logic      [BUCKET_W-1:0]               evict_bucket;
-  logic      [         1:0]               evict_dway;
-  logic                                   evict_dirty;
-  logic                                   pin_evt;
-  logic      [   SET_W-1:0]               pin_evt_set;
+  logic                      tcp_to_tags;
+  logic                      pin_to_tags;
+  logic                      store_tcp_ready;
+  mshr_view_t                mshr_view;
+  tags_out_t                 tags_out;
+  logic       [   MSHRS-1:0] mshr_reading;
 
   // WRITE-BACK BUFFER
-  logic                                   wb_free_valid;
-  logic      [    WB_W-1:0]               wb_free_slot;
-  logic                                   wb_free_evt;
-  logic                                   wb_alloc_en;
-  wb_alloc_t                              wb_alloc;
-  logic      [WB_SLOTS-1:0]               wb_busy;
-  logic      [WB_SLOTS-1:0][BUCKET_W-1:0] wb_bucket;
-  logic                                   wb_rec_valid;
-  logic      [    WB_W-1:0]               wb_rec_slot;
-  tcp_ctx_t                               wb_rec_tcp;
-  scan_ctx_t                              wb_rec_scan;
+  wb_view_t                  wb_view;
+  logic                      wb_alloc_en;
+  wb_alloc_t                 wb_alloc;
+  logic                      wb_rec_valid;
+  logic       [    WB_W-1:0] wb_rec_slot;
+  tcp_ctx_t                  wb_rec_tcp;
+  scan_ctx_t                 wb_rec_scan;
+  logic                      merge_re;
+  logic       [    WB_W-1:0] merge_slot;
+  logic                      merge_ready;
+  logic       [RECORD_W-1:0] merge_rdata;
 
   // RECORD STORE
-  logic                                   cmd_valid;
-  cmd_t                                   cmd;
-  logic      [         2:0]               cmd_space;
-  logic                                   st_dirty_en;
-  logic      [ ENTRY_W-1:0]               st_dirty_entry;
-  logic                                   rec_re;
-  logic      [  MSHR_W-1:0]               rec_ridx;
-  logic      [RECORD_W-1:0]               rec_rdata;
+  logic                      cmd_valid;
+  cmd_t                      cmd;
+  logic       [         2:0] cmd_space;
+  logic                      st_dirty_en;
+  logic       [ ENTRY_W-1:0] st_dirty_entry;
+  logic                      rec_re;
+  logic       [  MSHR_W-1:0] rec_ridx;
+  logic       [RECORD_W-1:0] rec_rdata;
 
   // STATUS
-  logic                                   clear_inval;
-  logic                                   tags_idle;
-  logic                                   mshr_idle;
-  logic                                   store_idle;
+  logic                      clear_inval;
+  logic                      tags_idle;
+  logic                      mshr_idle;
+  logic                      store_idle;
+
+  // AGING SWEEP
+  timeouts_t                 timeouts;
+  logic                      sweep_valid;
+  logic                      sweep_ready;
+  logic       [BUCKET_W-1:0] sweep_bucket;
+  logic                      sweep_taken;
+  logic                      sweep_refused;
+
+  // TABLE ERRORS
+  logic                      read_error;
+  logic                      write_error;
+  logic                      table_error_q;
+  logic       [         2:0] error_backlog_q;
 
   ndp_flow_hash u_hash (
       .clk      (clk),
@@ -126,153 +99,94 @@ module ndp_flow
   // A pin release waits while a TCP write is offered, even one the store
   // holds back for a fill, so that a packet's cell add lands before its
   // release and the entry cannot be refilled in between.
-  assign tcp_to_tags  = tcp_wr.valid && store_tcp_ready;
+  assign tcp_to_tags = tcp_wr.valid && store_tcp_ready;
   assign tcp_wr.ready = store_tcp_ready;
-  assign pin_to_tags  = pin_rel.valid && !tcp_wr.valid;
+  assign pin_to_tags = pin_rel.valid && !tcp_wr.valid;
+
+  // AGING SWEEP
+  assign timeouts = '{est: cfg.timeout_est, syn: cfg.timeout_syn, closed: cfg.timeout_closed};
+
+  ndp_flow_sweep u_sweep (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .interval   (cfg.sweep_interval),
+      .bucket_log2(cfg.bucket_log2),
+      .pause      (!cfg.enable || table_error_q || clear_busy),
+      .valid      (sweep_valid),
+      .ready      (sweep_ready),
+      .bucket     (sweep_bucket),
+      .taken      (sweep_taken),
+      .refused    (sweep_refused)
+  );
 
   ndp_flow_tags u_tags (
-      .clk            (clk),
-      .rst_n          (rst_n),
-      .bucket_log2    (cfg.bucket_log2),
-      .now            (now),
-      .new_valid      (hashed_valid),
-      .new_ready      (hashed_ready),
-      .new_desc       (hashed_desc),
-      .new_hash       (hashed_hash),
-      .tcp_valid      (tcp_to_tags),
-      .tcp_data       (tcp_wr.data),
-      .pin_valid      (pin_to_tags),
-      .pin_ready      (pin_rel.ready),
-      .pin_data       (pin_rel.data),
-      .reset_valid    (reset_cmd.valid),
-      .reset_ready    (reset_cmd.ready),
-      .reset_data     (reset_cmd.data),
-      .replay_valid   (replay_valid),
-      .replay_req     (replay_req),
-      .replay_grant   (replay_grant),
-      .replay_desc    (replay_desc),
-      .install_valid  (install_valid),
-      .install_req    (install_req),
-      .install_grant  (install_grant),
-      .install_key    (install_key),
-      .mshr_valid     (mshr_valid),
-      .mshr_bucket    (mshr_bucket),
-      .mshr_walk      (mshr_walk),
-      .mshr_free_valid(mshr_free_valid),
-      .mshr_free_idx  (mshr_free_idx),
-      .park_free_valid(park_free_valid),
-      .park_free_slot (park_free_slot),
-      .park_en        (park_en),
-      .park_new       (park_new),
-      .park_ovf       (park_ovf),
-      .ovf_busy       (ovf_busy),
-      .ovf_walk       (ovf_walk),
-      .replay_free    (replay_free),
-      .replay_ovf     (replay_ovf),
-      .alloc_en       (alloc_en),
-      .park_mshr      (park_mshr),
-      .park_slot      (park_slot),
-      .park_desc      (park_desc),
-      .alloc_bucket   (alloc_bucket),
-      .alloc_cached   (alloc_cached),
-      .replay_done    (replay_done),
-      .replay_repark  (replay_repark),
-      .replay_mshr    (replay_mshr),
-      .replay_slot    (replay_slot),
-      .replay_done_key(replay_done_key),
-      .replay_done_syn(replay_done_syn),
-      .install_done   (install_done),
-      .install_ok     (install_ok),
-      .install_mshr   (install_mshr),
-      .evict_en       (evict_en),
-      .evict_bucket   (evict_bucket),
-      .evict_dway     (evict_dway),
-      .evict_dirty    (evict_dirty),
-      .pin_evt        (pin_evt),
-      .pin_evt_set    (pin_evt_set),
-      .wb_free_valid  (wb_free_valid),
-      .wb_free_slot   (wb_free_slot),
-      .wb_alloc_en    (wb_alloc_en),
-      .wb_alloc       (wb_alloc),
-      .cmd_valid      (cmd_valid),
-      .cmd            (cmd),
-      .cmd_space      (cmd_space),
-      .st_dirty_en    (st_dirty_en),
-      .st_dirty_entry (st_dirty_entry),
-      .clear_inval    (clear_inval),
-      .idle           (tags_idle),
-      .hit_evt        (hit_evt),
-      .miss_evt       (miss_evt)
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .bucket_log2   (cfg.bucket_log2),
+      .now           (now),
+      .timeouts      (timeouts),
+      .new_valid     (hashed_valid),
+      .new_ready     (hashed_ready),
+      .new_desc      (hashed_desc),
+      .new_hash      (hashed_hash),
+      .tcp_valid     (tcp_to_tags),
+      .tcp_data      (tcp_wr.data),
+      .pin_valid     (pin_to_tags),
+      .pin_ready     (pin_rel.ready),
+      .pin_data      (pin_rel.data),
+      .reset_valid   (reset_cmd.valid),
+      .reset_ready   (reset_cmd.ready),
+      .reset_data    (reset_cmd.data),
+      .sweep_valid   (sweep_valid),
+      .sweep_ready   (sweep_ready),
+      .sweep_bucket  (sweep_bucket),
+      .sweep_taken   (sweep_taken),
+      .sweep_refused (sweep_refused),
+      .aged_evt      (aged_evt),
+      .from_mshr     (mshr_view),
+      .to_mshr       (tags_out),
+      .wb            (wb_view),
+      .wb_alloc_en   (wb_alloc_en),
+      .wb_alloc      (wb_alloc),
+      .cmd_valid     (cmd_valid),
+      .cmd           (cmd),
+      .cmd_space     (cmd_space),
+      .st_dirty_en   (st_dirty_en),
+      .st_dirty_entry(st_dirty_entry),
+      .clear_inval   (clear_inval),
+      .idle          (tags_idle),
+      .hit_evt       (hit_evt),
+      .miss_evt      (miss_evt)
   );
 
   ndp_flow_mshr u_mshr (
-      .clk            (clk),
-      .rst_n          (rst_n),
-      .cfg            (cfg),
-      .now            (now),
-      .mshr_valid     (mshr_valid),
-      .mshr_bucket    (mshr_bucket),
-      .mshr_walk      (mshr_walk),
-      .mshr_reading   (mshr_reading),
-      .mshr_free_valid(mshr_free_valid),
-      .mshr_free_idx  (mshr_free_idx),
-      .park_free_valid(park_free_valid),
-      .park_free_slot (park_free_slot),
-      .park_en        (park_en),
-      .park_new       (park_new),
-      .park_ovf       (park_ovf),
-      .ovf_busy       (ovf_busy),
-      .ovf_walk       (ovf_walk),
-      .replay_free    (replay_free),
-      .replay_ovf     (replay_ovf),
-      .alloc_en       (alloc_en),
-      .park_mshr      (park_mshr),
-      .park_slot      (park_slot),
-      .park_desc      (park_desc),
-      .alloc_bucket   (alloc_bucket),
-      .alloc_cached   (alloc_cached),
-      .replay_done    (replay_done),
-      .replay_repark  (replay_repark),
-      .replay_mshr    (replay_mshr),
-      .replay_slot    (replay_slot),
-      .replay_done_key(replay_done_key),
-      .replay_done_syn(replay_done_syn),
-      .install_done   (install_done),
-      .install_ok     (install_ok),
-      .install_mshr   (install_mshr),
-      .evict_en       (evict_en),
-      .evict_bucket   (evict_bucket),
-      .evict_dway     (evict_dway),
-      .evict_dirty    (evict_dirty),
-      .pin_evt        (pin_evt),
-      .pin_evt_set    (pin_evt_set),
-      .replay_valid   (replay_valid),
-      .replay_req     (replay_req),
-      .replay_grant   (replay_grant),
-      .replay_desc    (replay_desc),
-      .install_valid  (install_valid),
-      .install_req    (install_req),
-      .install_grant  (install_grant),
-      .install_key    (install_key),
-      .wb_busy        (wb_busy),
-      .wb_bucket      (wb_bucket),
-      .wb_free_evt    (wb_free_evt),
-      .rec_re         (rec_re),
-      .rec_ridx       (rec_ridx),
-      .rec_rdata      (rec_rdata),
-      .arvalid        (axi.arvalid),
-      .arready        (axi.arready),
-      .arid           (axi.arid),
-      .araddr         (axi.araddr),
-      .arlen          (axi.arlen),
-      .arsize         (axi.arsize),
-      .arburst        (axi.arburst),
-      .rvalid         (axi.rvalid),
-      .rid            (axi.rid),
-      .rdata          (axi.rdata),
-      .rlast          (axi.rlast),
-      .rready         (axi.rready),
-      .idle           (mshr_idle)
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .cfg         (cfg),
+      .now         (now),
+      .from_tags   (tags_out),
+      .to_tags     (mshr_view),
+      .mshr_reading(mshr_reading),
+      .table_error (table_error_q),
+      .read_error  (read_error),
+      .wb          (wb_view),
+      .rec_re      (rec_re),
+      .rec_ridx    (rec_ridx),
+      .rec_rdata   (rec_rdata),
+      .arvalid     (axi.arvalid),
+      .arready     (axi.arready),
+      .arid        (axi.arid),
+      .araddr      (axi.araddr),
+      .arlen       (axi.arlen),
+      .arsize      (axi.arsize),
+      .arburst     (axi.arburst),
+      .rvalid      (axi.rvalid),
+      .rid         (axi.rid),
+      .rdata       (axi.rdata),
+      .rerror      (axi.rresp[1]),
+      .rlast       (axi.rlast),
+      .rready      (axi.rready),
+      .idle        (mshr_idle)
   );
 
   ndp_flow_store u_store (
@@ -292,6 +206,10 @@ module ndp_flow
       .rec_re        (rec_re),
       .rec_ridx      (rec_ridx),
       .rec_rdata     (rec_rdata),
+      .merge_re      (merge_re),
+      .merge_slot    (merge_slot),
+      .merge_ready   (merge_ready),
+      .merge_rdata   (merge_rdata),
       .wb_rec_valid  (wb_rec_valid),
       .wb_rec_slot   (wb_rec_slot),
       .wb_rec_tcp    (wb_rec_tcp),
@@ -310,13 +228,15 @@ module ndp_flow
       .cfg         (cfg),
       .alloc_en    (wb_alloc_en),
       .alloc       (wb_alloc),
-      .free_valid  (wb_free_valid),
-      .free_slot   (wb_free_slot),
-      .free_evt    (wb_free_evt),
-      .busy        (wb_busy),
-      .busy_bucket (wb_bucket),
+      .view        (wb_view),
+      .hold_en     (tags_out.alloc_merge && !table_error_q),
+      .hold_slot   (tags_out.alloc_slot),
+      .merge_re    (merge_re),
+      .merge_slot  (merge_slot),
+      .merge_ready (merge_ready),
+      .merge_rdata (merge_rdata),
       .mshr_reading(mshr_reading),
-      .mshr_bucket (mshr_bucket),
+      .mshr_bucket (mshr_view.bucket),
       .rec_valid   (wb_rec_valid),
       .rec_slot    (wb_rec_slot),
       .rec_tcp     (wb_rec_tcp),
@@ -339,13 +259,38 @@ module ndp_flow
       .wlast       (axi.wlast),
       .bvalid      (axi.bvalid),
       .bid         (axi.bid),
-      .bready      (axi.bready)
+      .berror      (axi.bresp[1]),
+      .bready      (axi.bready),
+      .write_error (write_error)
   );
 
-  // HELD SEGMENT RE-ENTRY AND TABLE ERRORS (not built)
+  // TABLE ERRORS
+  // A read and a write error can arrive together, so events wait in a
+  // small backlog and leave one a cycle. A full backlog drops events, which
+  // takes errors on nearly every cycle.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      table_error_q   <= 1'b0;
+      error_backlog_q <= '0;
+    end else begin
+      if (read_error || write_error) begin
+        table_error_q <= 1'b1;
+      end else if (clear_inval) begin
+        table_error_q <= 1'b0;
+      end
+      if (error_backlog_q != '1) begin
+        error_backlog_q <= error_backlog_q + 3'(read_error) + 3'(write_error)
+                           - 3'(error_backlog_q != '0);
+      end else begin
+        error_backlog_q <= error_backlog_q - 3'd1;
+      end
+    end
+  end
+
+  assign table_error     = table_error_q;
+  assign table_error_evt = error_backlog_q != '0;
+
+  // HELD SEGMENT RE-ENTRY (not built)
   assign reentry.ready   = 1'b0;
-  assign table_error     = 1'b0;
-  assign table_error_evt = 1'b0;
-  assign aged_evt        = 1'b0;
 
 endmodule

@@ -1,4 +1,4 @@
-// Miss status holding registers, parked descriptors and the DRAM read side.
+// Miss status holding registers and the DRAM read side.
 module ndp_flow_mshr
   import ndp_pkg::*;
   import ndp_flow_pkg::*;
@@ -8,60 +8,20 @@ module ndp_flow_mshr
     input cfg_t              cfg,
     input logic [TIME_W-1:0] now,
 
-    // TABLE VIEW FOR THE SET PIPELINE
-    output logic [ MSHRS-1:0]               mshr_valid,
-    output logic [ MSHRS-1:0][BUCKET_W-1:0] mshr_bucket,
-    output logic [ MSHRS-1:0]               mshr_walk,
-    output logic [ MSHRS-1:0]               mshr_reading,     // bucket read in flight
-    output logic                            mshr_free_valid,
-    output logic [MSHR_W-1:0]               mshr_free_idx,
-    output logic                            park_free_valid,
-    output logic                            ovf_busy,
-    output logic                            ovf_walk,
-    output logic [PARK_W-1:0]               park_free_slot,
+    // SET PIPELINE
+    input  tags_out_t              from_tags,
+    output mshr_view_t             to_tags,
+    output logic       [MSHRS-1:0] mshr_reading, // bucket read in flight
 
-    // OUTCOMES FROM THE SET PIPELINE
-    input logic                     park_en,
-    input logic                     park_new,
-    input logic                     park_ovf,
-    input logic                     alloc_en,
-    input logic      [  MSHR_W-1:0] park_mshr,
-    input logic      [  PARK_W-1:0] park_slot,
-    input desc_t                    park_desc,
-    input logic      [BUCKET_W-1:0] alloc_bucket,
-    input logic      [    WAYS-1:0] alloc_cached,
-    input logic                     replay_done,
-    input logic                     replay_repark,
-    input logic                     replay_free,
-    input logic                     replay_ovf,
-    input logic      [  MSHR_W-1:0] replay_mshr,
-    input logic      [  PARK_W-1:0] replay_slot,
-    input flow_key_t                replay_done_key,
-    input logic                     replay_done_syn,
-    input logic                     install_done,
-    input logic                     install_ok,
-    input logic      [  MSHR_W-1:0] install_mshr,
-    input logic                     evict_en,
-    input logic      [BUCKET_W-1:0] evict_bucket,
-    input logic      [         1:0] evict_dway,
-    input logic                     evict_dirty,
-    input logic                     pin_evt,
-    input logic      [   SET_W-1:0] pin_evt_set,
-
-    // REQUESTS TO THE SET PIPELINE
-    output logic      replay_valid,
-    output replay_t   replay_req,
-    input  logic      replay_grant,
-    output desc_t     replay_desc,
-    output logic      install_valid,
-    output install_t  install_req,
-    input  logic      install_grant,
-    output flow_key_t install_key,
+    // TABLE ERRORS
+    input  logic table_error,
+    output logic read_error,   // error response on a read burst
 
     // WRITE-BACK BUFFER
-    input logic [WB_SLOTS-1:0]               wb_busy,
-    input logic [WB_SLOTS-1:0][BUCKET_W-1:0] wb_bucket,
-    input logic                              wb_free_evt,
+    // The MSHRs use the slot fields, not the free-slot view.
+    /* verilator lint_off UNUSEDSIGNAL */
+    input wb_view_t wb,
+    /* verilator lint_on UNUSEDSIGNAL */
 
     // FILLED RECORDS
     input  logic                rec_re,
@@ -79,17 +39,21 @@ module ndp_flow_mshr
     input  logic                  rvalid,
     input  logic [  AXI_ID_W-1:0] rid,
     input  logic [    DATA_W-1:0] rdata,
+    input  logic                  rerror,   // SLVERR or DECERR
     input  logic                  rlast,
     output logic                  rready,
 
     output logic idle
 );
 
-  // Only the table bases, the bucket count and the miss policies are used here.
+  // Only the table bases, the miss policies and the timeouts are used here.
   /* verilator lint_off UNUSEDSIGNAL */
   cfg_t unused_cfg;
   /* verilator lint_on UNUSEDSIGNAL */
   assign unused_cfg = cfg;
+
+  timeouts_t timeouts;
+  assign timeouts = '{est: cfg.timeout_est, syn: cfg.timeout_syn, closed: cfg.timeout_closed};
 
   localparam int COUNT_W = PARK_W + 1;
   localparam int REST_LSB = $bits(scan_ctx_t) + $bits(tcp_ctx_t);
@@ -106,50 +70,58 @@ module ndp_flow_mshr
     M_INSTALL,
     M_INSTALLING,
     M_WAIT_VICTIM,
-    M_WALK
+    M_WALK,
+    M_SWEEP
   } mshr_state_e;
 
   // PER MSHR
-  mshr_state_e                  state_q          [     MSHRS];
-  logic        [  BUCKET_W-1:0] bucket_q         [     MSHRS];
-  logic        [      WAYS-1:0] cached_q         [     MSHRS];
-  logic        [      WAYS-1:0] tried_q          [     MSHRS];
-  logic                         stale_q          [     MSHRS];
-  logic                         head_syn_q       [     MSHRS];
-  logic        [REST_KEY_W-1:0] key_rest_q       [     MSHRS];
-  logic        [           1:0] cand_q           [     MSHRS];
-  install_t                     install_q        [     MSHRS];
-  logic                         forced_q         [     MSHRS];
-  logic                         fresh_q          [     MSHRS];
-  logic                         pinned_q         [     MSHRS];
-  lk_status_e                   fstatus_q        [     MSHRS];
-  reason_e                      freason_q        [     MSHRS];
-  logic        [    PARK_W-1:0] head_q           [     MSHRS];
-  logic        [    PARK_W-1:0] tail_q           [     MSHRS];
-  logic        [   COUNT_W-1:0] count_q          [     MSHRS];
-  logic        [    PARK_W-1:0] next_head_q      [     MSHRS];
-  logic        [    PARK_W-1:0] next_tail_q      [     MSHRS];
-  logic        [   COUNT_W-1:0] next_count_q     [     MSHRS];
-  logic        [           1:0] inflight_q       [     MSHRS];
-  logic                         beat_q           [     MSHRS];
+  mshr_state_e                  state_q          [MSHRS];
+  logic        [  BUCKET_W-1:0] bucket_q         [MSHRS];
+  logic        [      WAYS-1:0] cached_q         [MSHRS];
+  logic        [      WAYS-1:0] tried_q          [MSHRS];
+  logic                         stale_q          [MSHRS];
+  logic                         head_syn_q       [MSHRS];
+  logic        [REST_KEY_W-1:0] key_rest_q       [MSHRS];
+  logic        [           1:0] cand_q           [MSHRS];
+  install_t                     install_q        [MSHRS];
+  logic                         forced_q         [MSHRS];
+  logic        [      WAYS-1:0] sweep_left_q     [MSHRS];
+  logic        [      WAYS-1:0] sweep_cached_q   [MSHRS];
+  logic                         rerr_q           [MSHRS];
+  logic                         fresh_q          [MSHRS];
+  logic                         pinned_q         [MSHRS];
+  lk_status_e                   fstatus_q        [MSHRS];
+  reason_e                      freason_q        [MSHRS];
+  logic        [    PARK_W-1:0] head_q           [MSHRS];
+  logic        [    PARK_W-1:0] tail_q           [MSHRS];
+  logic        [   COUNT_W-1:0] count_q          [MSHRS];
+  logic        [    PARK_W-1:0] next_head_q      [MSHRS];
+  logic        [    PARK_W-1:0] next_tail_q      [MSHRS];
+  logic        [   COUNT_W-1:0] next_count_q     [MSHRS];
+  logic        [           1:0] inflight_q       [MSHRS];
 
-  // PARK STORE LINKS
-  logic        [    PARK_W-1:0] park_next_q      [PARK_DEPTH];
-  logic        [PARK_DEPTH-1:0] park_free_q;
-  logic        [  BUCKET_W-1:0] park_bucket_q    [PARK_DEPTH];
+  // AGING VISITS AND TABLE ERRORS
+  logic        [     MSHRS-1:0] sweep_q;
+  logic        [     MSHRS-1:0] failed_q;
 
-  // OVERFLOW LIST STATE
-  logic                         ovf_walk_q;
-  logic        [    PARK_W-1:0] ovf_head_q;
-  logic        [    PARK_W-1:0] ovf_tail_q;
-  logic        [      PARK_W:0] ovf_count_q;
-  logic        [    PARK_W-1:0] ovf_next_head_q;
-  logic        [    PARK_W-1:0] ovf_next_tail_q;
-  logic        [      PARK_W:0] ovf_next_count_q;
-  logic        [           1:0] ovf_fly_q;
-  logic                         ovf_installing;
+  // TABLE VIEW
+  logic        [     MSHRS-1:0] mshr_valid;
+  logic        [     MSHRS-1:0] mshr_walk;
+  logic                         mshr_free_valid;
+  logic        [    MSHR_W-1:0] mshr_free_idx;
+  logic                         replay_valid;
+  replay_t                      replay_req;
+  logic                         install_valid;
+
+  // PARK STORE AND OVERFLOW LIST
+  logic        [    PARK_W-1:0] walk_next;
+  logic                         ovf_busy;
+  logic                         ovf_walk;
   logic                         ovf_want;
-  logic                         ovf_start;
+  logic                         ovf_ready;
+  logic        [    PARK_W-1:0] ovf_head;
+  logic        [  BUCKET_W-1:0] ovf_bucket;
+  logic                         ovf_installing;
 
   // ARBITERS
   logic        [     MSHRS-1:0] walk_req;
@@ -178,29 +150,29 @@ module ndp_flow_mshr
   flow_state_e                  res_way_state;
   logic        [    TIME_W-1:0] res_way_last;
 
-  // READ DATA
-  logic        [    MSHR_W-1:0] r_idx;
-  logic                         r_fire;
-  logic                         r_bucket;
-  logic                         r_record;
-  logic                         r_rest_match;
+  // READ RESPONSE, DECODE AND DECODED LAST BEAT
+  logic                         resp_valid_q;
+  logic        [    MSHR_W-1:0] resp_idx_q;
+  logic                         resp_last_q;
+  logic                         resp_error_q;
+  logic        [    DATA_W-1:0] resp_data_q;
+  logic                         resp_bucket;
+  logic                         resp_record;
+  logic                         resp_burst_error;
+  logic                         resp_rest_match;
+  logic                         done_valid_q;
+  logic        [    MSHR_W-1:0] done_idx_q;
+  logic                         done_error_q;
+  logic                         done_match_q;
+
+  // KEYS, WRITE-BACK HITS AND SWEEP
   logic                         key_we;
   logic        [    MSHR_W-1:0] key_waddr;
   flow_key_t                    key_wdata;
-  logic                         wb_hit           [     MSHRS];
+  logic                         wb_hit           [MSHRS];
+  logic        [           1:0] sweep_next       [MSHRS];
+  logic        [      WAYS-1:0] res_aged;
   logic        [     MSHRS-1:0] evict_stale;
-
-  // ENCODERS
-  function automatic logic [MSHR_W-1:0] enc_mshr(input logic [MSHRS-1:0] onehot);
-    logic [MSHR_W-1:0] idx;
-    idx = '0;
-    for (int m = 0; m < MSHRS; m++) begin
-      if (onehot[m]) begin
-        idx = MSHR_W'(m);
-      end
-    end
-    return idx;
-  endfunction
 
   // TABLE VIEW
   always_comb begin
@@ -208,7 +180,6 @@ module ndp_flow_mshr
     mshr_free_idx   = '0;
     for (int m = MSHRS - 1; m >= 0; m--) begin
       mshr_valid[m] = state_q[m] != M_IDLE;
-      mshr_bucket[m] = bucket_q[m];
       mshr_walk[m] = state_q[m] == M_WALK;
       mshr_reading[m] = state_q[m] == M_R_BUCKET;
       if (state_q[m] == M_IDLE) begin
@@ -216,21 +187,30 @@ module ndp_flow_mshr
         mshr_free_idx   = MSHR_W'(m);
       end
     end
-    park_free_valid = |park_free_q;
-    park_free_slot  = '0;
-    for (int p = PARK_DEPTH - 1; p >= 0; p--) begin
-      if (park_free_q[p]) begin
-        park_free_slot = PARK_W'(p);
-      end
-    end
   end
 
   assign idle = !(|mshr_valid) && !ovf_busy;
 
+  always_comb begin
+    for (int m = 0; m < MSHRS; m++) begin
+      to_tags.bucket[m] = bucket_q[m];
+    end
+  end
+
+  assign to_tags.valid         = mshr_valid;
+  assign to_tags.walk          = mshr_walk;
+  assign to_tags.free_valid    = mshr_free_valid;
+  assign to_tags.free_idx      = mshr_free_idx;
+  assign to_tags.ovf_busy      = ovf_busy;
+  assign to_tags.ovf_walk      = ovf_walk;
+  assign to_tags.replay_valid  = replay_valid;
+  assign to_tags.replay_req    = replay_req;
+  assign to_tags.install_valid = install_valid;
+
   // DIRTY EVICTIONS OF A BUCKET
   always_comb begin
     for (int m = 0; m < MSHRS; m++) begin
-      evict_stale[m] = evict_en && evict_dirty && evict_bucket == bucket_q[m];
+      evict_stale[m] = from_tags.evict_en && from_tags.evict_dirty && from_tags.evict_bucket == bucket_q[m];
     end
   end
 
@@ -239,10 +219,16 @@ module ndp_flow_mshr
     for (int m = 0; m < MSHRS; m++) begin
       wb_hit[m] = 1'b0;
       for (int s = 0; s < WB_SLOTS; s++) begin
-        if (wb_busy[s] && wb_bucket[s] == bucket_q[m]) begin
+        if (wb.pending[s] && wb.bucket[s] == bucket_q[m]) begin
           wb_hit[m] = 1'b1;
         end
       end
+    end
+  end
+
+  always_comb begin
+    for (int m = 0; m < MSHRS; m++) begin
+      sweep_next[m] = first_way(sweep_left_q[m]);
     end
   end
 
@@ -251,7 +237,7 @@ module ndp_flow_mshr
     for (int m = 0; m < MSHRS; m++) begin
       walk_req[m] = state_q[m] == M_WALK && count_q[m] != '0;
       inst_req[m] = state_q[m] == M_INSTALL;
-      res_req[m]  = state_q[m] == M_RESOLVE;
+      res_req[m]  = state_q[m] == M_RESOLVE && !table_error;
       ar_req[m]   = (state_q[m] == M_AR_BUCKET && !wb_hit[m]) || state_q[m] == M_AR_RECORD;
     end
   end
@@ -262,7 +248,7 @@ module ndp_flow_mshr
       .clk    (clk),
       .rst_n  (rst_n),
       .req    (walk_req),
-      .advance(replay_grant && !ovf_walk_q),
+      .advance(from_tags.replay_grant && !ovf_walk),
       .grant  (walk_gnt)
   );
 
@@ -272,7 +258,7 @@ module ndp_flow_mshr
       .clk    (clk),
       .rst_n  (rst_n),
       .req    (inst_req),
-      .advance(install_grant),
+      .advance(from_tags.install_grant),
       .grant  (inst_gnt)
   );
 
@@ -296,10 +282,10 @@ module ndp_flow_mshr
       .grant  (ar_gnt)
   );
 
-  assign walk_idx  = enc_mshr(walk_gnt);
-  assign inst_idx  = enc_mshr(inst_gnt);
-  assign res_idx   = enc_mshr(res_gnt);
-  assign ar_idx    = enc_mshr(ar_gnt);
+  assign walk_idx  = MSHR_W'(onehot_index(64'(walk_gnt)));
+  assign inst_idx  = MSHR_W'(onehot_index(64'(inst_gnt)));
+  assign res_idx   = MSHR_W'(onehot_index(64'(res_gnt)));
+  assign ar_idx    = MSHR_W'(onehot_index(64'(ar_gnt)));
   assign res_start = |res_req;
 
   // The overflow list replays alone: no MSHR walks or installs meanwhile.
@@ -314,43 +300,62 @@ module ndp_flow_mshr
     replay_req.pinned = pinned_q[walk_idx];
     replay_req.status = fstatus_q[walk_idx];
     replay_req.reason = freason_q[walk_idx];
-    if (ovf_walk_q) begin
-      replay_valid        = ovf_count_q != '0;
+    if (ovf_walk) begin
+      replay_valid        = ovf_ready;
       replay_req          = '0;
-      replay_req.bucket   = park_bucket_q[ovf_head_q];
-      replay_req.slot     = ovf_head_q;
+      replay_req.bucket   = ovf_bucket;
+      replay_req.slot     = ovf_head;
       replay_req.overflow = 1'b1;
     end
   end
 
-  assign install_valid = |inst_req && !ovf_walk_q && !ovf_want;
-  assign install_req   = install_q[inst_idx];
+  assign install_valid = |inst_req && !ovf_walk && !ovf_want;
+  assign to_tags.install_req = install_q[inst_idx];
 
   // PARKED DESCRIPTORS
-  ndp_ram_1r1w #(
-      .WIDTH($bits(desc_t)),
-      .DEPTH(PARK_DEPTH)
-  ) u_park_ram (
-      .clk  (clk),
-      .we   (park_en && park_new),
-      .waddr(park_slot),
-      .wdata(park_desc),
-      .re   (replay_grant),
-      .raddr(ovf_walk_q ? ovf_head_q : head_q[walk_idx]),
-      .rdata(replay_desc)
+  always_comb begin
+    ovf_installing = 1'b0;
+    for (int m = 0; m < MSHRS; m++) begin
+      if (state_q[m] == M_INSTALLING) begin
+        ovf_installing = 1'b1;
+      end
+    end
+  end
+
+  ndp_flow_park u_park (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .from_tags       (from_tags),
+      .walk_join       (count_q[from_tags.park_mshr] != '0 && !from_tags.alloc_en),
+      .walk_join_tail  (tail_q[from_tags.park_mshr]),
+      .walk_repark     (next_count_q[from_tags.replay_mshr] != '0),
+      .walk_repark_tail(next_tail_q[from_tags.replay_mshr]),
+      .walk_head       (head_q[walk_idx]),
+      .walk_next       (walk_next),
+      .mshr_free       (mshr_free_valid),
+      .mshr_busy       (|mshr_walk || ovf_installing),
+      .free_valid      (to_tags.park_free_valid),
+      .free_slot       (to_tags.park_free_slot),
+      .replay_desc     (to_tags.replay_desc),
+      .ovf_busy        (ovf_busy),
+      .ovf_walk        (ovf_walk),
+      .ovf_want        (ovf_want),
+      .ovf_ready       (ovf_ready),
+      .ovf_head        (ovf_head),
+      .ovf_bucket      (ovf_bucket)
   );
 
   // RESOLUTION KEYS, one copy for the resolver and one for installs
   always_comb begin
     key_we    = 1'b0;
-    key_waddr = park_mshr;
-    key_wdata = park_desc.key;
-    if (alloc_en) begin
+    key_waddr = from_tags.park_mshr;
+    key_wdata = from_tags.park_desc.key;
+    if (from_tags.alloc_en) begin
       key_we = 1'b1;
-    end else if (replay_repark && !replay_ovf && next_count_q[replay_mshr] == '0) begin
+    end else if (from_tags.replay_repark && !from_tags.replay_ovf && next_count_q[from_tags.replay_mshr] == '0) begin
       key_we    = 1'b1;
-      key_waddr = replay_mshr;
-      key_wdata = replay_done_key;
+      key_waddr = from_tags.replay_mshr;
+      key_wdata = from_tags.replay_key;
     end
   end
 
@@ -362,9 +367,9 @@ module ndp_flow_mshr
       .we   (key_we),
       .waddr(key_waddr),
       .wdata(key_wdata),
-      .re   (install_grant),
+      .re   (from_tags.install_grant),
       .raddr(inst_idx),
-      .rdata(install_key)
+      .rdata(to_tags.install_key)
   );
 
   // BUCKET COPIES AND FILLED RECORDS
@@ -373,10 +378,37 @@ module ndp_flow_mshr
   logic [AXI_ID_W-1:0] unused_rid;
   /* verilator lint_on UNUSEDSIGNAL */
   assign unused_rid = rid;
-  assign r_idx    = rid[MSHR_W-1:0];
-  assign r_fire   = rvalid && rready;
-  assign r_bucket = r_fire && state_q[r_idx] == M_R_BUCKET;
-  assign r_record = r_fire && state_q[r_idx] == M_R_RECORD;
+  // The response is registered, then decoded against the state of the
+  // registered MSHR index, and only the decoded last beat updates the MSHR.
+  // Bursts are two beats, so rlast tells the beat.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      resp_valid_q <= 1'b0;
+      done_valid_q <= 1'b0;
+    end else begin
+      resp_valid_q <= rvalid && rready;
+      done_valid_q <= resp_valid_q && resp_last_q;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    resp_idx_q   <= rid[MSHR_W-1:0];
+    resp_last_q  <= rlast;
+    resp_error_q <= rerror;
+    resp_data_q  <= rdata;
+    done_idx_q   <= resp_idx_q;
+    done_error_q <= resp_burst_error;
+    done_match_q <= resp_rest_match;
+    if (resp_valid_q && !resp_last_q) begin
+      rerr_q[resp_idx_q] <= resp_error_q;
+    end
+  end
+
+  assign resp_bucket      = resp_valid_q && state_q[resp_idx_q] == M_R_BUCKET;
+  assign resp_record      = resp_valid_q && state_q[resp_idx_q] == M_R_RECORD;
+  assign resp_burst_error = resp_error_q || rerr_q[resp_idx_q];
+  assign resp_rest_match  = resp_data_q[REST_LSB-DATA_W+:REST_KEY_W] == key_rest_q[resp_idx_q];
+  assign read_error       = done_valid_q && done_error_q;
 
   always_ff @(posedge clk) begin
     rready <= rst_n;
@@ -387,9 +419,9 @@ module ndp_flow_mshr
       .DEPTH(MSHRS)
   ) u_rec0_ram (
       .clk  (clk),
-      .we   (r_record && !beat_q[r_idx]),
-      .waddr(r_idx),
-      .wdata(rdata),
+      .we   (resp_record && !resp_last_q),
+      .waddr(resp_idx_q),
+      .wdata(resp_data_q),
       .re   (rec_re),
       .raddr(rec_ridx),
       .rdata(rec_rdata[DATA_W-1:0])
@@ -400,27 +432,27 @@ module ndp_flow_mshr
       .DEPTH(MSHRS)
   ) u_rec1_ram (
       .clk  (clk),
-      .we   (r_record && beat_q[r_idx]),
-      .waddr(r_idx),
-      .wdata(rdata),
+      .we   (resp_record && resp_last_q),
+      .waddr(resp_idx_q),
+      .wdata(resp_data_q),
       .re   (rec_re),
       .raddr(rec_ridx),
       .rdata(rec_rdata[RECORD_W-1:DATA_W])
   );
-
-  assign r_rest_match = rdata[REST_LSB-DATA_W+:REST_KEY_W] == key_rest_q[r_idx];
 
   // RESOLVER
   ndp_flow_resolve u_resolve (
       .clk        (clk),
       .rst_n      (rst_n),
       .midstream  (cfg.midstream),
+      .now        (now),
+      .timeouts   (timeouts),
       .start      (res_start),
       .start_idx  (res_idx),
-      .copy_we    (r_bucket),
-      .copy_beat  (beat_q[r_idx]),
-      .copy_idx   (r_idx),
-      .copy_wdata (rdata),
+      .copy_we    (resp_bucket),
+      .copy_beat  (resp_last_q),
+      .copy_idx   (resp_idx_q),
+      .copy_wdata (resp_data_q),
       .key_we     (key_we),
       .key_waddr  (key_waddr),
       .key_wdata  (key_wdata[TAG_KEY_W-1:0]),
@@ -435,7 +467,8 @@ module ndp_flow_mshr
       .pickup     (res_pickup),
       .way        (res_way),
       .way_state  (res_way_state),
-      .way_last   (res_way_last)
+      .way_last   (res_way_last),
+      .aged       (res_aged)
   );
 
   // DRAM READ ADDRESS
@@ -464,110 +497,6 @@ module ndp_flow_mshr
   assign arsize  = 3'd6;
   assign arburst = 2'b01;
 
-  // PARK LINKS
-  always_ff @(posedge clk) begin
-    if (park_en && park_ovf && ovf_count_q != '0) begin
-      park_next_q[ovf_tail_q] <= park_slot;
-    end
-    if (park_en && !park_ovf && count_q[park_mshr] != '0 && !alloc_en) begin
-      park_next_q[tail_q[park_mshr]] <= park_slot;
-    end
-    if (replay_repark && replay_ovf && ovf_next_count_q != '0) begin
-      park_next_q[ovf_next_tail_q] <= replay_slot;
-    end
-    if (replay_repark && !replay_ovf && next_count_q[replay_mshr] != '0) begin
-      park_next_q[next_tail_q[replay_mshr]] <= replay_slot;
-    end
-    if (park_en && park_new) begin
-      park_bucket_q[park_slot] <= alloc_bucket;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      park_free_q <= '1;
-    end else begin
-      if (park_en && park_new) begin
-        park_free_q[park_slot] <= 1'b0;
-      end
-      if (replay_free) begin
-        park_free_q[replay_slot] <= 1'b1;
-      end
-    end
-  end
-
-  // OVERFLOW LIST
-  // Misses that found no MSHR wait here in arrival order. The list replays
-  // once an MSHR is free and every MSHR walk has ended, and the misses it
-  // cannot place go to a second list that becomes the list after the walk.
-  always_comb begin
-    ovf_installing = 1'b0;
-    for (int m = 0; m < MSHRS; m++) begin
-      if (state_q[m] == M_INSTALLING) begin
-        ovf_installing = 1'b1;
-      end
-    end
-  end
-
-  assign ovf_want  = ovf_count_q != '0 && mshr_free_valid;
-  assign ovf_start = ovf_want && !ovf_walk_q && !(|mshr_walk) && !ovf_installing;
-  assign ovf_busy  = ovf_count_q != '0 || ovf_next_count_q != '0 || ovf_walk_q;
-  assign ovf_walk  = ovf_walk_q;
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      ovf_walk_q       <= 1'b0;
-      ovf_count_q      <= '0;
-      ovf_next_count_q <= '0;
-      ovf_fly_q        <= '0;
-    end else begin
-      logic [COUNT_W-1:0] cnt;
-      logic [COUNT_W-1:0] ncnt;
-      logic [        1:0] fly;
-      logic               popped;
-      logic               returned;
-      cnt      = ovf_count_q;
-      ncnt     = ovf_next_count_q;
-      fly      = ovf_fly_q;
-      popped   = replay_grant && ovf_walk_q;
-      returned = replay_done && replay_ovf;
-      if (park_en && park_ovf) begin
-        if (cnt == '0) begin
-          ovf_head_q <= park_slot;
-        end
-        ovf_tail_q <= park_slot;
-        cnt = cnt + COUNT_W'(1);
-      end
-      if (popped) begin
-        ovf_head_q <= park_next_q[ovf_head_q];
-        cnt = cnt - COUNT_W'(1);
-      end
-      fly = fly + 2'(popped) - 2'(returned);
-      if (returned && replay_repark) begin
-        if (ncnt == '0) begin
-          ovf_next_head_q <= replay_slot;
-        end
-        ovf_next_tail_q <= replay_slot;
-        ncnt = ncnt + COUNT_W'(1);
-      end
-      if (ovf_start) begin
-        ovf_walk_q <= 1'b1;
-      end else if (ovf_walk_q && cnt == '0 && fly == '0) begin
-        ovf_walk_q <= 1'b0;
-        if (ncnt != '0) begin
-          ovf_head_q <= (returned && replay_repark && ovf_next_count_q == '0) ? replay_slot
-                                                                            : ovf_next_head_q;
-          ovf_tail_q <= (returned && replay_repark) ? replay_slot : ovf_next_tail_q;
-          cnt  = ncnt;
-          ncnt = '0;
-        end
-      end
-      ovf_count_q      <= cnt;
-      ovf_next_count_q <= ncnt;
-      ovf_fly_q        <= fly;
-    end
-  end
-
   // MSHR STATE
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -578,9 +507,10 @@ module ndp_flow_mshr
         inflight_q[m]   <= '0;
         stale_q[m]      <= 1'b0;
         forced_q[m]     <= 1'b0;
+        failed_q[m]     <= 1'b0;
+        sweep_q[m]      <= 1'b0;
         fresh_q[m]      <= 1'b0;
         pinned_q[m]     <= 1'b0;
-        beat_q[m]       <= 1'b0;
         cached_q[m]     <= '0;
         tried_q[m]      <= '0;
       end
@@ -592,76 +522,106 @@ module ndp_flow_mshr
         logic        [        1:0] fly;
         logic                      popped;
         logic                      returned;
-        st       = state_q[m];
-        cnt      = count_q[m];
-        ncnt     = next_count_q[m];
-        fly      = inflight_q[m];
-        popped   = replay_grant && !ovf_walk_q && walk_idx == MSHR_W'(m);
-        returned = replay_done && !replay_ovf && replay_mshr == MSHR_W'(m);
+        logic                      fail;
+        fail = 1'b0;
+        st = state_q[m];
+        cnt = count_q[m];
+        ncnt = next_count_q[m];
+        fly = inflight_q[m];
+        popped = from_tags.replay_grant && !ovf_walk && walk_idx == MSHR_W'(m);
+        returned = from_tags.replay_done && !from_tags.replay_ovf && from_tags.replay_mshr == MSHR_W'(m);
 
         // allocation and parking
-        if (alloc_en && park_mshr == MSHR_W'(m)) begin
+        if (from_tags.alloc_en && from_tags.park_mshr == MSHR_W'(m)) begin
           st = M_WAIT_WB;
-          bucket_q[m] <= alloc_bucket;
-          cached_q[m] <= alloc_cached;
+          bucket_q[m] <= from_tags.alloc_bucket;
+          cached_q[m] <= from_tags.alloc_cached;
           tried_q[m]  <= '0;
           stale_q[m]  <= 1'b0;
           forced_q[m] <= 1'b0;
+          failed_q[m] <= 1'b0;
+          sweep_q[m]  <= from_tags.alloc_sweep;
           fresh_q[m]  <= 1'b0;
-          head_q[m]   <= park_slot;
+          head_q[m]   <= from_tags.park_slot;
           cnt  = '0;
           ncnt = '0;
-          head_syn_q[m] <= park_desc.flags[TCP_SYN] && !park_desc.flags[TCP_ACK];
-          key_rest_q[m] <= park_desc.key[KEY_W-1:TAG_KEY_W];
-        end
-        if (park_en && !park_ovf && park_mshr == MSHR_W'(m)) begin
-          if (cnt == '0) begin
-            head_q[m] <= park_slot;
+          head_syn_q[m] <= from_tags.park_desc.flags[TCP_SYN] && !from_tags.park_desc.flags[TCP_ACK];
+          key_rest_q[m] <= from_tags.park_desc.key[KEY_W-1:TAG_KEY_W];
+
+          // The record of a flow still in the write-back buffer is taken
+          // from there. The bucket is read for the next resolution only.
+          if (from_tags.alloc_merge && !table_error) begin
+            st = M_INSTALL;
+            stale_q[m] <= 1'b1;
+            install_q[m].mshr <= MSHR_W'(m);
+            install_q[m].bucket <= from_tags.alloc_bucket;
+            install_q[m].dway <= wb.dway[from_tags.alloc_slot];
+            install_q[m].state <= wb.tag[from_tags.alloc_slot].state;
+            install_q[m].last_seen <= wb.tag[from_tags.alloc_slot].last_seen;
+            install_q[m].kind <= FILL_MERGE;
+            install_q[m].wb_slot <= from_tags.alloc_slot;
+            install_q[m].sweep <= 1'b0;
           end
-          tail_q[m] <= park_slot;
+        end
+        if (from_tags.park_en && !from_tags.park_ovf && from_tags.park_mshr == MSHR_W'(m)) begin
+          if (cnt == '0) begin
+            head_q[m] <= from_tags.park_slot;
+          end
+          tail_q[m] <= from_tags.park_slot;
           cnt = cnt + COUNT_W'(1);
         end
 
         // evictions of this bucket's ways
-        if (evict_en && st != M_IDLE && evict_bucket == bucket_q[m]) begin
-          cached_q[m][evict_dway] <= 1'b0;
-          if (evict_dirty) begin
+        if (from_tags.evict_en && st != M_IDLE && from_tags.evict_bucket == bucket_q[m]) begin
+          cached_q[m][from_tags.evict_dway] <= 1'b0;
+          if (from_tags.evict_dirty) begin
             stale_q[m] <= 1'b1;
           end
         end
 
         case (st)
           M_WAIT_WB: begin
-            if (!wb_hit[m]) begin
+            if (table_error) begin
+              fail = 1'b1;
+            end else if (!wb_hit[m]) begin
               st = M_AR_BUCKET;
             end
           end
           M_AR_BUCKET: begin
             if (ar_load && ar_idx == MSHR_W'(m)) begin
               st = M_R_BUCKET;
-              beat_q[m]  <= 1'b0;
               stale_q[m] <= evict_stale[m];
             end
           end
           M_R_BUCKET: begin
-            if (r_fire && r_idx == MSHR_W'(m)) begin
-              beat_q[m] <= 1'b1;
-              if (rlast) begin
+            if (done_valid_q && done_idx_q == MSHR_W'(m)) begin
+              if (done_error_q || table_error) begin
+                fail = 1'b1;
+              end else begin
                 st = (stale_q[m] || evict_stale[m]) ? M_WAIT_WB : M_RESOLVE;
               end
             end
           end
           M_RESOLVE: begin
-            if (res_start && res_idx == MSHR_W'(m)) begin
+            if (table_error) begin
+              fail = 1'b1;
+            end else if (res_start && res_idx == MSHR_W'(m)) begin
               st = M_RESOLVING;
             end
           end
           M_RESOLVING: begin
             // A dirty eviction of this bucket since the read leaves a way in
             // the copy older than DRAM, so the bucket is read again.
-            if (res2_valid && res2_idx == MSHR_W'(m) && (stale_q[m] || evict_stale[m])) begin
+            if (res2_valid && res2_idx == MSHR_W'(m) && table_error) begin
+              fail = 1'b1;
+            end else if (res2_valid && res2_idx == MSHR_W'(m) && (stale_q[m] || evict_stale[m])) begin
               st = M_WAIT_WB;
+            end else if (res2_valid && res2_idx == MSHR_W'(m) && sweep_q[m]) begin
+              st = M_SWEEP;
+              sweep_left_q[m]   <= res_aged | cached_q[m];
+              sweep_cached_q[m] <= cached_q[m];
             end else if (res2_valid && res2_idx == MSHR_W'(m)) begin
+              install_q[m].sweep <= 1'b0;
               cand_q[m] <= res_way;
               install_q[m].mshr <= MSHR_W'(m);
               install_q[m].bucket <= bucket_q[m];
@@ -695,14 +655,14 @@ module ndp_flow_mshr
           M_AR_RECORD: begin
             if (ar_load && ar_idx == MSHR_W'(m)) begin
               st = M_R_RECORD;
-              beat_q[m] <= 1'b0;
             end
           end
           M_R_RECORD: begin
-            if (r_fire && r_idx == MSHR_W'(m)) begin
-              beat_q[m] <= 1'b1;
-              if (rlast) begin
-                if (r_rest_match) begin
+            if (done_valid_q && done_idx_q == MSHR_W'(m)) begin
+              if (done_error_q || table_error) begin
+                fail = 1'b1;
+              end else begin
+                if (done_match_q) begin
                   st = M_INSTALL;
                 end else begin
                   st = (stale_q[m] || evict_stale[m]) ? M_WAIT_WB : M_RESOLVE;
@@ -712,13 +672,20 @@ module ndp_flow_mshr
             end
           end
           M_INSTALL: begin
-            if (install_grant && inst_idx == MSHR_W'(m)) begin
+            if (from_tags.install_grant && inst_idx == MSHR_W'(m)) begin
               st = M_INSTALLING;
             end
           end
           M_INSTALLING: begin
-            if (install_done && install_mshr == MSHR_W'(m)) begin
-              if (install_ok) begin
+            if (from_tags.install_done && from_tags.install_mshr == MSHR_W'(m) && sweep_q[m]) begin
+              if (from_tags.install_ok) begin
+                st = M_SWEEP;
+                sweep_left_q[m][install_q[m].dway] <= 1'b0;
+              end else begin
+                st = M_WAIT_VICTIM;
+              end
+            end else if (from_tags.install_done && from_tags.install_mshr == MSHR_W'(m)) begin
+              if (from_tags.install_ok) begin
                 st = M_WALK;
                 pinned_q[m] <= 1'b1;
                 cached_q[m][install_q[m].dway] <= 1'b1;
@@ -728,26 +695,46 @@ module ndp_flow_mshr
             end
           end
           M_WAIT_VICTIM: begin
-            if ((pin_evt && pin_evt_set == bucket_q[m][SET_W-1:0]) || wb_free_evt) begin
+            if ((from_tags.pin_evt && from_tags.pin_evt_set == bucket_q[m][SET_W-1:0]) || wb.free_evt) begin
               st = M_INSTALL;
+            end
+          end
+          // Ways go to the set pipeline one at a time. A way cached at the
+          // read and evicted since is skipped, because DRAM holds it newer
+          // than the copy. Packets parked meanwhile replay and park again, so
+          // that their resolution reads the bucket afresh.
+          M_SWEEP: begin
+            if (sweep_left_q[m] == '0) begin
+              sweep_q[m] <= 1'b0;
+              stale_q[m] <= 1'b1;
+              st = (cnt == '0) ? M_IDLE : M_WALK;
+            end else if (sweep_cached_q[m][sweep_next[m]] && !cached_q[m][sweep_next[m]]) begin
+              sweep_left_q[m][sweep_next[m]] <= 1'b0;
+            end else begin
+              st = M_INSTALL;
+              install_q[m].mshr   <= MSHR_W'(m);
+              install_q[m].bucket <= bucket_q[m];
+              install_q[m].dway   <= sweep_next[m];
+              install_q[m].sweep  <= 1'b1;
+              install_q[m].cached <= sweep_cached_q[m][sweep_next[m]];
             end
           end
           M_WALK: begin
             if (popped) begin
-              head_q[m]   <= park_next_q[head_q[m]];
-              forced_q[m] <= 1'b0;
+              head_q[m]   <= walk_next;
+              forced_q[m] <= failed_q[m];
               fresh_q[m]  <= 1'b0;
               pinned_q[m] <= 1'b0;
               cnt = cnt - COUNT_W'(1);
             end
             fly = fly + 2'(popped) - 2'(returned);
-            if (returned && replay_repark) begin
+            if (returned && from_tags.replay_repark) begin
               if (ncnt == '0) begin
-                next_head_q[m] <= replay_slot;
-                head_syn_q[m]  <= replay_done_syn;
-                key_rest_q[m]  <= replay_done_key[KEY_W-1:TAG_KEY_W];
+                next_head_q[m] <= from_tags.replay_slot;
+                head_syn_q[m]  <= from_tags.replay_syn;
+                key_rest_q[m]  <= from_tags.replay_key[KEY_W-1:TAG_KEY_W];
               end
-              next_tail_q[m] <= replay_slot;
+              next_tail_q[m] <= from_tags.replay_slot;
               ncnt = ncnt + COUNT_W'(1);
             end
             // walk done: the reparked list is the next resolution
@@ -755,11 +742,12 @@ module ndp_flow_mshr
               tried_q[m] <= '0;
               if (ncnt == '0) begin
                 st = M_IDLE;
+                failed_q[m] <= 1'b0;
               end else begin
                 st = (stale_q[m] || evict_stale[m]) ? M_WAIT_WB : M_RESOLVE;
-                head_q[m] <= (returned && replay_repark && next_count_q[m] == '0)
-                             ? replay_slot : next_head_q[m];
-                tail_q[m] <= (returned && replay_repark) ? replay_slot : next_tail_q[m];
+                head_q[m] <= (returned && from_tags.replay_repark && next_count_q[m] == '0)
+                             ? from_tags.replay_slot : next_head_q[m];
+                tail_q[m] <= (returned && from_tags.replay_repark) ? from_tags.replay_slot : next_tail_q[m];
                 cnt  = ncnt;
                 ncnt = '0;
               end
@@ -768,6 +756,16 @@ module ndp_flow_mshr
           default: begin
           end
         endcase
+
+        // A table error sends every packet of the list out with the
+        // table-full outcome, so nothing is read from DRAM until a clear.
+        if (fail) begin
+          st = M_WALK;
+          forced_q[m]  <= 1'b1;
+          failed_q[m]  <= 1'b1;
+          fstatus_q[m] <= cfg.fail_closed ? LK_REJECT : LK_UNTRACKED;
+          freason_q[m] <= cfg.fail_closed ? RSN_TABLE_FULL : RSN_NONE;
+        end
 
         state_q[m]      <= st;
         count_q[m]      <= cnt;

@@ -11,21 +11,30 @@ package ndp_flow_pkg;
   localparam int TAG_W = $bits(bucket_tag_t);
   localparam logic [AXI_ID_W-1:0] CLEAR_ID = AXI_ID_W'(5'h1f);
 
+  // AGING TIMEOUTS
+  typedef struct packed {
+    logic [TIME_W-1:0] est;
+    logic [TIME_W-1:0] syn;
+    logic [TIME_W-1:0] closed;
+  } timeouts_t;
+
   // SET PIPELINE OPERATIONS
-  typedef enum logic [2:0] {
-    OP_NONE    = 3'd0,
-    OP_TCP_WR  = 3'd1,
-    OP_PIN_REL = 3'd2,
-    OP_REPLAY  = 3'd3,
-    OP_INSTALL = 3'd4,
-    OP_RESET   = 3'd5,
-    OP_NEW     = 3'd6
+  typedef enum logic [3:0] {
+    OP_NONE    = 4'd0,
+    OP_TCP_WR  = 4'd1,
+    OP_PIN_REL = 4'd2,
+    OP_REPLAY  = 4'd3,
+    OP_INSTALL = 4'd4,
+    OP_RESET   = 4'd5,
+    OP_NEW     = 4'd6,
+    OP_SWEEP   = 4'd8
   } op_e;
 
   typedef enum logic [1:0] {
     FILL_FOUND  = 2'd0,
     FILL_NEW    = 2'd1,
-    FILL_PICKUP = 2'd2
+    FILL_PICKUP = 2'd2,
+    FILL_MERGE  = 2'd3   // record taken from the write-back buffer
   } fill_kind_e;
 
   // ON-CHIP TAG, fixed while the entry is valid
@@ -58,6 +67,9 @@ package ndp_flow_pkg;
     flow_state_e         state;
     logic [TIME_W-1:0]   last_seen;
     fill_kind_e          kind;
+    logic [WB_W-1:0]     wb_slot;    // source of a merge
+    logic                sweep;      // aging check of one way, no install
+    logic                cached;     // the way is judged on chip
   } install_t;
 
   // REPLAY REQUEST FROM AN MSHR
@@ -73,6 +85,60 @@ package ndp_flow_pkg;
     reason_e             reason;
   } replay_t;
 
+  // MSHR FILE TO SET PIPELINE
+  typedef struct packed {
+    logic [MSHRS-1:0]               valid;
+    logic [MSHRS-1:0][BUCKET_W-1:0] bucket;
+    logic [MSHRS-1:0]               walk;
+    logic                           free_valid;
+    logic [MSHR_W-1:0]              free_idx;
+    logic                           park_free_valid;
+    logic [PARK_W-1:0]              park_free_slot;
+    logic                           ovf_busy;
+    logic                           ovf_walk;
+    logic                           replay_valid;
+    replay_t                        replay_req;
+    desc_t                          replay_desc;      // cycle after the grant
+    logic                           install_valid;
+    install_t                       install_req;
+    flow_key_t                      install_key;      // cycle after the grant
+  } mshr_view_t;
+
+  // SET PIPELINE TO MSHR FILE
+  typedef struct packed {
+    logic                replay_grant;
+    logic                install_grant;
+    logic                park_en;        // lookup parked on a list
+    logic                park_new;       // in a slot taken now
+    logic                park_ovf;       // on the overflow list
+    logic                alloc_en;       // and took a fresh MSHR
+    logic                alloc_merge;    // whose record waits in the write-back buffer
+    logic [WB_W-1:0]     alloc_slot;
+    logic                alloc_sweep;    // for an aging visit of the bucket
+    logic [MSHR_W-1:0]   park_mshr;
+    logic [PARK_W-1:0]   park_slot;
+    desc_t               park_desc;
+    logic [BUCKET_W-1:0] alloc_bucket;
+    logic [WAYS-1:0]     alloc_cached;
+    logic                replay_done;    // replay left the pipeline
+    logic                replay_repark;  // and parks again
+    logic                replay_free;    // and frees its slot
+    logic                replay_ovf;
+    logic [MSHR_W-1:0]   replay_mshr;
+    logic [PARK_W-1:0]   replay_slot;
+    flow_key_t           replay_key;
+    logic                replay_syn;
+    logic                install_done;
+    logic                install_ok;
+    logic [MSHR_W-1:0]   install_mshr;
+    logic                evict_en;
+    logic [BUCKET_W-1:0] evict_bucket;
+    logic [1:0]          evict_dway;
+    logic                evict_dirty;
+    logic                pin_evt;
+    logic [SET_W-1:0]    pin_evt_set;
+  } tags_out_t;
+
   // RECORD STORE COMMAND
   typedef struct packed {
     logic                  fill;
@@ -81,7 +147,7 @@ package ndp_flow_pkg;
     reason_e               reason;
     logic [ENTRY_W-1:0]    entry;
     logic [FLOW_ID_W-1:0]  flow_id;
-    flow_state_e           state;     // installed state of a fill
+    flow_state_e           state;       // installed state of a fill
     logic                  sole_pin;
     logic [CELL_CNT_W-1:0] cells;
     logic                  read_ctx;
@@ -89,7 +155,21 @@ package ndp_flow_pkg;
     logic [WB_W-1:0]       wb_slot;
     logic [MSHR_W-1:0]     mshr;
     fill_kind_e            kind;
+    logic [WB_W-1:0]       merge_slot;
   } cmd_t;
+
+  // WRITE-BACK BUFFER VIEW
+  typedef struct packed {
+    logic [WB_SLOTS-1:0]                 pending;     // writes not yet answered
+    logic [WB_SLOTS-1:0]                 retire;      // a tag write that frees a way
+    logic [WB_SLOTS-1:0][BUCKET_W-1:0]   bucket;
+    logic [WB_SLOTS-1:0][1:0]            dway;
+    bucket_tag_t [WB_SLOTS-1:0]          tag;
+    logic [WB_SLOTS-1:0][REST_KEY_W-1:0] key_rest;
+    logic                                free_valid;
+    logic [WB_W-1:0]                     free_slot;
+    logic                                free_evt;
+  } wb_view_t;
 
   // WRITE-BACK ALLOCATION
   typedef struct packed {
@@ -97,6 +177,7 @@ package ndp_flow_pkg;
     logic [1:0]            dway;
     bucket_tag_t           tag;
     logic [REST_KEY_W-1:0] key_rest;
+    logic                  retire;    // tag write only, the way is freed
   } wb_alloc_t;
 
   function automatic bucket_tag_t make_tag(input logic [TAG_KEY_W-1:0] key,
@@ -108,6 +189,20 @@ package ndp_flow_pkg;
     tag.last_seen = last_seen;
     tag.state     = state;
     return tag;
+  endfunction
+
+  // idle past the timeout of its state, in modulo time
+  function automatic logic way_aged(input flow_state_e state, input logic [TIME_W-1:0] last_seen,
+                                    input logic [TIME_W-1:0] now, input timeouts_t timeouts);
+    logic [TIME_W-1:0] idle;
+    logic [TIME_W-1:0] limit;
+    idle = now - last_seen;
+    case (state)
+      FS_SYN_ONLY:    limit = timeouts.syn;
+      FS_ESTABLISHED: limit = timeouts.est;
+      default:        limit = timeouts.closed;
+    endcase
+    return idle > limit;
   endfunction
 
   function automatic logic [1:0] plru_victim(input logic [2:0] plru);

@@ -3,10 +3,11 @@ module ndp_flow_tags
   import ndp_pkg::*;
   import ndp_flow_pkg::*;
 (
-    input logic              clk,
-    input logic              rst_n,
-    input logic [       4:0] bucket_log2,
-    input logic [TIME_W-1:0] now,
+    input logic                   clk,
+    input logic                   rst_n,
+    input logic      [       4:0] bucket_log2,
+    input logic      [TIME_W-1:0] now,
+    input timeouts_t              timeouts,
 
     // NEW LOOKUPS
     input  logic         new_valid,
@@ -24,60 +25,25 @@ module ndp_flow_tags
     output logic       reset_ready,
     input  reset_cmd_t reset_data,
 
-    // MSHR REQUESTS
-    input  logic      replay_valid,
-    input  replay_t   replay_req,
-    output logic      replay_grant,
-    input  desc_t     replay_desc,    // cycle after the grant
-    input  logic      install_valid,
-    input  install_t  install_req,
-    output logic      install_grant,
-    input  flow_key_t install_key,    // cycle after the grant
+    // AGING SWEEP
+    input  logic                sweep_valid,
+    output logic                sweep_ready,
+    input  logic [BUCKET_W-1:0] sweep_bucket,
+    output logic                sweep_taken,
+    output logic                sweep_refused,
+    output logic                aged_evt,
 
-    // MSHR TABLE
-    input logic [ MSHRS-1:0]               mshr_valid,
-    input logic [ MSHRS-1:0][BUCKET_W-1:0] mshr_bucket,
-    input logic [ MSHRS-1:0]               mshr_walk,
-    input logic                            mshr_free_valid,
-    input logic [MSHR_W-1:0]               mshr_free_idx,
-    input logic                            park_free_valid,
-    input logic                            ovf_busy,
-    input logic                            ovf_walk,
-    input logic [PARK_W-1:0]               park_free_slot,
-
-    // OUTCOMES TO THE MSHR FILE
-    output logic                     park_en,          // lookup parked on a list
-    output logic                     park_new,         // in a slot taken now
-    output logic                     park_ovf,         // on the overflow list
-    output logic                     alloc_en,         // and took a fresh MSHR
-    output logic      [  MSHR_W-1:0] park_mshr,
-    output logic      [  PARK_W-1:0] park_slot,
-    output desc_t                    park_desc,
-    output logic      [BUCKET_W-1:0] alloc_bucket,
-    output logic      [    WAYS-1:0] alloc_cached,
-    output logic                     replay_done,      // replay left the pipeline
-    output logic                     replay_repark,    // and parks again
-    output logic                     replay_free,      // and frees its slot
-    output logic                     replay_ovf,
-    output logic      [  MSHR_W-1:0] replay_mshr,
-    output logic      [  PARK_W-1:0] replay_slot,
-    output flow_key_t                replay_done_key,
-    output logic                     replay_done_syn,
-    output logic                     install_done,
-    output logic                     install_ok,
-    output logic      [  MSHR_W-1:0] install_mshr,
-    output logic                     evict_en,
-    output logic      [BUCKET_W-1:0] evict_bucket,
-    output logic      [         1:0] evict_dway,
-    output logic                     evict_dirty,
-    output logic                     pin_evt,
-    output logic      [   SET_W-1:0] pin_evt_set,
+    // MSHR FILE
+    input  mshr_view_t from_mshr,
+    output tags_out_t  to_mshr,
 
     // WRITE-BACK BUFFER
-    input  logic                 wb_free_valid,
-    input  logic      [WB_W-1:0] wb_free_slot,
-    output logic                 wb_alloc_en,
-    output wb_alloc_t            wb_alloc,
+    // Free-slot events only wake the MSHRs.
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  wb_view_t  wb,
+    /* verilator lint_on UNUSEDSIGNAL */
+    output logic      wb_alloc_en,
+    output wb_alloc_t wb_alloc,
 
     // RECORD STORE COMMANDS
     output logic       cmd_valid,
@@ -127,8 +93,8 @@ module ndp_flow_tags
   // NEW LOOKUP WINDOW
   // Lookups leave the window only when they commit, so a lookup that cannot
   // proceed is issued again in order together with every younger lookup.
-  desc_t                     window_desc         [ NEW_DEPTH];
-  logic      [         31:0] window_hash         [ NEW_DEPTH];
+  desc_t                     window_desc         [NEW_DEPTH];
+  logic      [         31:0] window_hash         [NEW_DEPTH];
   logic      [NEW_PTR_W-1:0] window_wr;
   logic      [NEW_PTR_W-1:0] window_issue;
   logic      [NEW_PTR_W-1:0] window_head;
@@ -149,22 +115,12 @@ module ndp_flow_tags
   logic      [ BUCKET_W-1:0] sel_bucket;
 
   // ARRAYS
-  logic      [     WAYS-1:0] valid_q             [CACHE_SETS];
-  logic      [     WAYS-1:0] dirty_q             [CACHE_SETS];
   logic                      tag_re;
   logic                      meta_re;
-  set_tag_t                  tag_rdata;
-  set_meta_t                 meta_rdata;
   logic                      tag_we;
   set_tag_t                  tag_wdata;
   logic                      meta_we;
   set_meta_t                 meta_wdata;
-  logic                      tag_we_prev;
-  logic      [    SET_W-1:0] tag_waddr_prev;
-  set_tag_t                  tag_wdata_prev;
-  logic                      meta_we_prev;
-  logic      [    SET_W-1:0] meta_waddr_prev;
-  set_meta_t                 meta_wdata_prev;
 
   // STAGE 1 AND 2 DATA
   set_tag_t                  stage1_tag;
@@ -172,12 +128,14 @@ module ndp_flow_tags
   desc_t                     stage1_desc;
   logic      [     WAYS-1:0] stage1_match;
   logic      [    MSHRS-1:0] stage1_cam;
+  logic      [ WB_SLOTS-1:0] stage1_wb_match;
   logic      [     WAYS-1:0] stage1_valid;
   logic      [     WAYS-1:0] stage1_dirty;
   set_tag_t                  stage2_tag;
   set_meta_t                 stage2_meta;
   logic      [     WAYS-1:0] stage2_match;
   logic      [    MSHRS-1:0] stage2_cam;
+  logic      [ WB_SLOTS-1:0] stage2_wb_match;
   flow_key_t                 stage2_install_key;
 
   // STAGE 2 DECISIONS
@@ -191,6 +149,14 @@ module ndp_flow_tags
   logic      [   MSHR_W-1:0] cam_idx;
   logic                      walking;
   logic      [     WAYS-1:0] unpinned;
+  logic      [     WAYS-1:0] sweep_match;
+  logic                      sweep_op;
+  logic      [          1:0] sweep_way;
+  logic                      sweep_cached_aged;
+  logic                      sweep_retire;
+  logic                      sweep_go;
+  logic      [     WAYS-1:0] written_back;
+  logic      [ WB_SLOTS-1:0] wb_live;
   logic      [     WAYS-1:0] free_ways;
   logic      [     WAYS-1:0] syn_ways;
   logic      [          1:0] lru_way;
@@ -202,6 +168,20 @@ module ndp_flow_tags
   set_meta_t                 meta_next;
   set_tag_t                  tag_next;
   logic      [  ENTRY_W-1:0] stage2_entry;
+
+  // OUTCOMES
+  logic                      replay_grant;
+  logic                      install_grant;
+  logic                      park_en;
+  logic                      park_new;
+  logic                      park_ovf;
+  logic                      alloc_en;
+  logic      [   MSHR_W-1:0] park_mshr;
+  logic      [   PARK_W-1:0] park_slot;
+  logic      [     WAYS-1:0] alloc_cached;
+  logic                      replay_repark;
+  logic                      replay_free;
+  logic                      evict_en;
 
   // ISSUE
   assign bucket_mask = ~({BUCKET_W{1'b1}} << bucket_log2);
@@ -219,6 +199,7 @@ module ndp_flow_tags
     replay_grant  = 1'b0;
     install_grant = 1'b0;
     reset_ready   = 1'b0;
+    sweep_ready   = 1'b0;
     issue_new     = 1'b0;
     sel_bucket    = window_hash[window_issue[1:0]][BUCKET_W-1:0] & bucket_mask;
     if (tcp_valid) begin
@@ -235,18 +216,23 @@ module ndp_flow_tags
       sel.pin   = pin_data;
       sel.set   = pin_data.entry[ENTRY_W-1:2];
       sel.way   = pin_data.entry[1:0];
-    end else if (replay_valid && sel_producer) begin
+    end else if (from_mshr.replay_valid && sel_producer) begin
       replay_grant = 1'b1;
       sel.op       = OP_REPLAY;
-      sel.replay   = replay_req;
-      sel.bucket   = replay_req.bucket;
-      sel.set      = replay_req.bucket[SET_W-1:0];
-    end else if (install_valid && sel_producer) begin
+      sel.replay   = from_mshr.replay_req;
+      sel.bucket   = from_mshr.replay_req.bucket;
+      sel.set      = from_mshr.replay_req.bucket[SET_W-1:0];
+    end else if (from_mshr.install_valid && sel_producer) begin
       install_grant = 1'b1;
       sel.op        = OP_INSTALL;
-      sel.install   = install_req;
-      sel.bucket    = install_req.bucket;
-      sel.set       = install_req.bucket[SET_W-1:0];
+      sel.install   = from_mshr.install_req;
+      sel.bucket    = from_mshr.install_req.bucket;
+      sel.set       = from_mshr.install_req.bucket[SET_W-1:0];
+    end else if (sweep_valid) begin
+      sweep_ready = 1'b1;
+      sel.op      = OP_SWEEP;
+      sel.bucket  = sweep_bucket;
+      sel.set     = sweep_bucket[SET_W-1:0];
     end else if (reset_valid && sel_producer) begin
       reset_ready = 1'b1;
       sel.op      = OP_RESET;
@@ -263,7 +249,7 @@ module ndp_flow_tags
     end
   end
 
-  assign tag_re  = sel.op inside {OP_REPLAY, OP_INSTALL, OP_RESET, OP_NEW};
+  assign tag_re  = sel.op inside {OP_REPLAY, OP_INSTALL, OP_RESET, OP_NEW, OP_SWEEP};
   assign meta_re = sel.op != OP_NONE;
 
   always_ff @(posedge clk) begin
@@ -331,106 +317,59 @@ module ndp_flow_tags
     stage2_meta        <= stage1_meta;
     stage2_match       <= stage1_match;
     stage2_cam         <= stage1_cam;
-    stage2_install_key <= install_key;
+    stage2_wb_match    <= stage1_wb_match;
+    stage2_install_key <= from_mshr.install_key;
     set_valid          <= stage1_valid;
     set_dirty          <= stage1_dirty;
   end
 
   // TAG AND META ARRAYS
-  ndp_ram_1r1w #(
-      .WIDTH($bits(set_tag_t)),
-      .DEPTH(CACHE_SETS)
-  ) u_tag_ram (
-      .clk  (clk),
-      .we   (tag_we),
-      .waddr(stage2.set),
-      .wdata(tag_wdata),
-      .re   (tag_re),
-      .raddr(sel.set),
-      .rdata(tag_rdata)
+  ndp_flow_arrays u_arrays (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .tag_re      (tag_re),
+      .meta_re     (meta_re),
+      .raddr       (sel.set),
+      .compare_set (stage1.set),
+      .tag         (stage1_tag),
+      .meta        (stage1_meta),
+      .valid       (stage1_valid),
+      .dirty       (stage1_dirty),
+      .tag_we      (tag_we),
+      .meta_we     (meta_we),
+      .waddr       (stage2.set),
+      .tag_wdata   (tag_wdata),
+      .meta_wdata  (meta_wdata),
+      .fill_en     (install_take),
+      .fill_set    (stage2.set),
+      .fill_way    (victim),
+      .fill_dirty  (stage2.install.kind != FILL_FOUND),
+      .retire_en   (sweep_go && stage2.install.cached),
+      .retire_set  (stage2.set),
+      .retire_way  (sweep_way),
+      .mark_a_en   (tcp_valid && (tcp_data.ctx_en || tcp_data.state_en)),
+      .mark_a_entry(tcp_data.entry),
+      .mark_b_en   (st_dirty_en),
+      .mark_b_entry(st_dirty_entry),
+      .clear       (clear_inval)
   );
 
-  ndp_ram_1r1w #(
-      .WIDTH($bits(set_meta_t)),
-      .DEPTH(CACHE_SETS)
-  ) u_meta_ram (
-      .clk  (clk),
-      .we   (meta_we),
-      .waddr(stage2.set),
-      .wdata(meta_wdata),
-      .re   (meta_re),
-      .raddr(sel.set),
-      .rdata(meta_rdata)
-  );
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      tag_we_prev  <= 1'b0;
-      meta_we_prev <= 1'b0;
-    end else begin
-      tag_we_prev  <= tag_we;
-      meta_we_prev <= meta_we;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    tag_waddr_prev  <= stage2.set;
-    tag_wdata_prev  <= tag_wdata;
-    meta_waddr_prev <= stage2.set;
-    meta_wdata_prev <= meta_wdata;
-  end
-
-  // STAGE 1: BYPASS AND COMPARE
-  // The arrays return the word as it was two writes ago, so the write of this
-  // cycle and of the previous cycle are merged here.
-  always_comb begin
-    stage1_tag = tag_rdata;
-    if (tag_we_prev && tag_waddr_prev == stage1.set) begin
-      stage1_tag = tag_wdata_prev;
-    end
-    if (tag_we && stage2.set == stage1.set) begin
-      stage1_tag = tag_wdata;
-    end
-    stage1_meta = meta_rdata;
-    if (meta_we_prev && meta_waddr_prev == stage1.set) begin
-      stage1_meta = meta_wdata_prev;
-    end
-    if (meta_we && stage2.set == stage1.set) begin
-      stage1_meta = meta_wdata;
-    end
-  end
-
-  assign stage1_desc = (stage1.op == OP_REPLAY) ? replay_desc : stage1.desc;
-
-  // valid and dirty bits as they will be after this cycle's updates
-  always_comb begin
-    stage1_valid = valid_q[stage1.set];
-    stage1_dirty = dirty_q[stage1.set];
-    if (install_take && stage2.set == stage1.set) begin
-      stage1_valid[victim] = 1'b1;
-      stage1_dirty[victim] = stage2.install.kind != FILL_FOUND;
-    end
-    if (tcp_valid && (tcp_data.ctx_en || tcp_data.state_en) &&
-        tcp_data.entry[ENTRY_W-1:2] == stage1.set) begin
-      stage1_dirty[tcp_data.entry[1:0]] = 1'b1;
-    end
-    if (st_dirty_en && st_dirty_entry[ENTRY_W-1:2] == stage1.set) begin
-      stage1_dirty[st_dirty_entry[1:0]] = 1'b1;
-    end
-    if (clear_inval) begin
-      stage1_valid = '0;
-      stage1_dirty = '0;
-    end
-  end
+  // STAGE 1: COMPARE
+  assign stage1_desc = (stage1.op == OP_REPLAY) ? from_mshr.replay_desc : stage1.desc;
 
   always_comb begin
     for (int w = 0; w < WAYS; w++) begin
       stage1_match[w] = stage1_tag.way[w].key == stage1_desc.key;
     end
     for (int m = 0; m < MSHRS; m++) begin
-      stage1_cam[m] = mshr_valid[m] && mshr_bucket[m] == stage1.bucket;
+      stage1_cam[m] = from_mshr.valid[m] && from_mshr.bucket[m] == stage1.bucket;
     end
-    if (alloc_en && alloc_bucket == stage1.bucket) begin
+    for (int s = 0; s < WB_SLOTS; s++) begin
+      stage1_wb_match[s] = wb.pending[s] && wb.bucket[s] == stage1.bucket &&
+                           wb.tag[s].key == stage1_desc.key[TAG_KEY_W-1:0] &&
+                           wb.key_rest[s] == stage1_desc.key[KEY_W-1:TAG_KEY_W];
+    end
+    if (alloc_en && stage2.bucket == stage1.bucket) begin
       stage1_cam[park_mshr] = 1'b1;
     end
   end
@@ -439,27 +378,32 @@ module ndp_flow_tags
   assign hit_vec      = set_valid & stage2_match;
   assign hit          = |hit_vec;
   assign hit_way      = first_way(hit_vec);
-  assign cam_live     = stage2_cam & mshr_valid;
+  assign cam_live     = stage2_cam & from_mshr.valid;
+  assign wb_live      = stage2_wb_match & wb.pending;
   assign has_mshr     = |cam_live;
-  assign walking      = |(cam_live & mshr_walk);
+  assign walking      = |(cam_live & from_mshr.walk);
   assign stage2_entry = {stage2.set, stage2.way};
 
-  always_comb begin
-    cam_idx = '0;
-    for (int m = 0; m < MSHRS; m++) begin
-      if (cam_live[m]) begin
-        cam_idx = MSHR_W'(m);
-      end
-    end
-  end
+  // one MSHR a bucket
+  assign cam_idx      = MSHR_W'(onehot_index(64'(cam_live)));
 
   // VICTIM
+  // A dirty way whose earlier copy is still in the write-back buffer waits
+  // for that copy's responses, so two writes of one way are never unordered.
   always_comb begin
     for (int w = 0; w < WAYS; w++) begin
       // Counts of invalid ways are left over from reset or a clear.
-      unpinned[w]  = !set_valid[w] || stage2_meta.way[w].pin == '0;
+      written_back[w] = 1'b0;
+      for (int s = 0; s < WB_SLOTS; s++) begin
+        if (wb.pending[s] && wb.bucket[s] == stage2_tag.way[w].bucket &&
+            wb.dway[s] == stage2_tag.way[w].dway) begin
+          written_back[w] = 1'b1;
+        end
+      end
+      unpinned[w]  = !set_valid[w] ||
+                     (stage2_meta.way[w].pin == '0 && !(set_dirty[w] && written_back[w]));
       free_ways[w] = unpinned[w] && !set_valid[w];
-      syn_ways[w]  = unpinned[w] && set_valid[w] && stage2_meta.way[w].state == FS_SYN_ONLY;
+      syn_ways[w] = unpinned[w] && set_valid[w] && stage2_meta.way[w].state == FS_SYN_ONLY;
     end
     lru_way = plru_victim(stage2_meta.plru);
     if (|free_ways) begin
@@ -474,8 +418,8 @@ module ndp_flow_tags
     victim_found = |unpinned;
     victim_valid = set_valid[victim];
     victim_dirty = set_dirty[victim];
-    install_take = stage2.op == OP_INSTALL && victim_found &&
-                   !(victim_valid && victim_dirty && !wb_free_valid);
+    install_take = stage2.op == OP_INSTALL && !stage2.install.sweep && victim_found &&
+                   !(victim_valid && victim_dirty && !wb.free_valid);
   end
 
   // NEW LOOKUP OUTCOME
@@ -491,27 +435,32 @@ module ndp_flow_tags
     park_ovf      = 1'b0;
     alloc_en      = 1'b0;
     park_mshr     = cam_idx;
-    park_slot     = park_free_slot;
+    park_slot     = from_mshr.park_free_slot;
     replay_repark = 1'b0;
     replay_free   = 1'b0;
     if (stage2.op == OP_NEW && !stage2_kill) begin
-      if (ovf_walk || (has_mshr && walking)) begin
+      if (from_mshr.ovf_walk || (has_mshr && walking)) begin
         retry = 1'b1;
       end else if (hit) begin
         commit_new = 1'b1;
-      end else if (!park_free_valid) begin
+      end else if (!from_mshr.park_free_valid) begin
         retry = 1'b1;
       end else begin
         commit_new = 1'b1;
         park_en    = 1'b1;
         park_new   = 1'b1;
-        if (!has_mshr && (ovf_busy || !mshr_free_valid)) begin
+        if (!has_mshr && (from_mshr.ovf_busy || !from_mshr.free_valid)) begin
           park_ovf = 1'b1;
         end else if (!has_mshr) begin
           alloc_en  = 1'b1;
-          park_mshr = mshr_free_idx;
+          park_mshr = from_mshr.free_idx;
         end
       end
+    end
+    // An aging visit takes a free MSHR for its bucket, or asks again later.
+    if (stage2.op == OP_SWEEP && !has_mshr && from_mshr.free_valid && !from_mshr.ovf_busy) begin
+      alloc_en  = 1'b1;
+      park_mshr = from_mshr.free_idx;
     end
     if (stage2.op == OP_REPLAY) begin
       park_slot = stage2.replay.slot;
@@ -521,18 +470,15 @@ module ndp_flow_tags
         replay_repark = 1'b1;
       end else if (has_mshr) begin
         park_en = 1'b1;
-      end else if (mshr_free_valid) begin
+      end else if (from_mshr.free_valid) begin
         park_en   = 1'b1;
         alloc_en  = 1'b1;
-        park_mshr = mshr_free_idx;
+        park_mshr = from_mshr.free_idx;
       end else begin
         replay_repark = 1'b1;
       end
     end
   end
-
-  assign park_desc    = stage2.desc;
-  assign alloc_bucket = stage2.bucket;
 
   always_comb begin
     for (int w = 0; w < WAYS; w++) begin
@@ -545,32 +491,83 @@ module ndp_flow_tags
     end
   end
 
-  // REPLAY AND INSTALL OUTCOME
-  assign replay_done = stage2.op == OP_REPLAY;
-  assign replay_ovf = stage2.replay.overflow;
-  assign replay_mshr = stage2.replay.mshr;
-  assign replay_slot = stage2.replay.slot;
-  assign replay_done_key = stage2.desc.key;
-  assign replay_done_syn = stage2.desc.flags[TCP_SYN] && !stage2.desc.flags[TCP_ACK];
-  assign install_done = stage2.op == OP_INSTALL;
-  assign install_ok = install_take;
-  assign install_mshr = stage2.install.mshr;
+  // OUTCOMES TO THE MSHR FILE
   assign evict_en = install_take && victim_valid;
-  assign evict_bucket = stage2_tag.way[victim].bucket;
-  assign evict_dway = stage2_tag.way[victim].dway;
-  assign evict_dirty = victim_dirty;
-  assign pin_evt = (stage2.op == OP_PIN_REL) || (stage2.op == OP_TCP_WR && stage2.tcp.unpin);
-  assign pin_evt_set = stage2.set;
+  assign to_mshr.replay_grant = replay_grant;
+  assign to_mshr.install_grant = install_grant;
+  assign to_mshr.park_en = park_en;
+  assign to_mshr.park_new = park_new;
+  assign to_mshr.park_ovf = park_ovf;
+  assign to_mshr.alloc_en = alloc_en;
+  assign to_mshr.alloc_merge = alloc_en && |(wb_live & ~wb.retire) && stage2.op != OP_SWEEP;
+  assign to_mshr.alloc_sweep = stage2.op == OP_SWEEP;
+  assign sweep_taken = stage2.op == OP_SWEEP && alloc_en;
+  assign sweep_refused = stage2.op == OP_SWEEP && !alloc_en;
+  assign to_mshr.alloc_slot = WB_W'(onehot_index(64'(wb_live)));
+  assign to_mshr.park_mshr = park_mshr;
+  assign to_mshr.park_slot = park_slot;
+  assign to_mshr.park_desc = stage2.desc;
+  assign to_mshr.alloc_bucket = stage2.bucket;
+  assign to_mshr.alloc_cached = alloc_cached;
+  assign to_mshr.replay_done = stage2.op == OP_REPLAY;
+  assign to_mshr.replay_repark = replay_repark;
+  assign to_mshr.replay_free = replay_free;
+  assign to_mshr.replay_ovf = stage2.replay.overflow;
+  assign to_mshr.replay_mshr = stage2.replay.mshr;
+  assign to_mshr.replay_slot = stage2.replay.slot;
+  assign to_mshr.replay_key = stage2.desc.key;
+  assign to_mshr.replay_syn = stage2.desc.flags[TCP_SYN] && !stage2.desc.flags[TCP_ACK];
+  assign to_mshr.install_done = stage2.op == OP_INSTALL;
+  assign to_mshr.install_ok = sweep_op ? !sweep_retire || wb.free_valid : install_take;
+  assign to_mshr.install_mshr = stage2.install.mshr;
+  assign to_mshr.evict_en = evict_en;
+  assign to_mshr.evict_bucket = stage2_tag.way[victim].bucket;
+  assign to_mshr.evict_dway = stage2_tag.way[victim].dway;
+  assign to_mshr.evict_dirty = victim_dirty;
+  assign to_mshr.pin_evt = stage2.op == OP_PIN_REL || (stage2.op == OP_TCP_WR && stage2.tcp.unpin);
+  assign to_mshr.pin_evt_set = stage2.set;
 
-  assign wb_alloc_en = evict_en && victim_dirty;
-  assign wb_alloc.bucket = stage2_tag.way[victim].bucket;
-  assign wb_alloc.dway = stage2_tag.way[victim].dway;
-  assign wb_alloc.tag = make_tag(
+  // AGING CHECK OF ONE WAY
+  // A cached way is judged by its on-chip state and last-seen time and is
+  // retired only while no packet pins it. A way held in DRAM alone was
+  // judged by the MSHR from the bucket.
+  always_comb begin
+    for (int w = 0; w < WAYS; w++) begin
+      sweep_match[w] = set_valid[w] && stage2_tag.way[w].bucket == stage2.install.bucket &&
+                       stage2_tag.way[w].dway == stage2.install.dway;
+    end
+  end
+
+  assign sweep_op = stage2.op == OP_INSTALL && stage2.install.sweep;
+  assign sweep_way = 2'(onehot_index(64'(sweep_match)));
+  assign sweep_cached_aged = |sweep_match && stage2_meta.way[sweep_way].pin == '0 && way_aged(
+      stage2_meta.way[sweep_way].state, stage2_meta.way[sweep_way].last_seen, now, timeouts
+  );
+  assign sweep_retire = sweep_op && (stage2.install.cached ? sweep_cached_aged : 1'b1);
+  assign sweep_go = sweep_retire && wb.free_valid;
+  assign aged_evt = sweep_go;
+
+  // WRITE-BACK ALLOCATION
+  assign wb_alloc_en = (evict_en && victim_dirty) || sweep_go;
+
+  always_comb begin
+    wb_alloc.bucket = stage2_tag.way[victim].bucket;
+    wb_alloc.dway = stage2_tag.way[victim].dway;
+    wb_alloc.tag = make_tag(
       stage2_tag.way[victim].key[TAG_KEY_W-1:0],
       stage2_meta.way[victim].state,
       stage2_meta.way[victim].last_seen
-  );
-  assign wb_alloc.key_rest = stage2_tag.way[victim].key[KEY_W-1:TAG_KEY_W];
+    );
+    wb_alloc.key_rest = stage2_tag.way[victim].key[KEY_W-1:TAG_KEY_W];
+    wb_alloc.retire = 1'b0;
+    if (sweep_op) begin
+      wb_alloc.bucket   = stage2.install.bucket;
+      wb_alloc.dway     = stage2.install.dway;
+      wb_alloc.tag      = '0;
+      wb_alloc.key_rest = '0;
+      wb_alloc.retire   = 1'b1;
+    end
+  end
 
   // ARRAY UPDATES
   always_comb begin
@@ -637,27 +634,6 @@ module ndp_flow_tags
     tag_wdata  = tag_next;
   end
 
-  // VALID AND DIRTY BITS
-  always_ff @(posedge clk) begin
-    if (!rst_n || clear_inval) begin
-      for (int s = 0; s < CACHE_SETS; s++) begin
-        valid_q[s] <= '0;
-        dirty_q[s] <= '0;
-      end
-    end else begin
-      if (tcp_valid && (tcp_data.ctx_en || tcp_data.state_en)) begin
-        dirty_q[tcp_data.entry[ENTRY_W-1:2]][tcp_data.entry[1:0]] <= 1'b1;
-      end
-      if (st_dirty_en) begin
-        dirty_q[st_dirty_entry[ENTRY_W-1:2]][st_dirty_entry[1:0]] <= 1'b1;
-      end
-      if (install_take) begin
-        valid_q[stage2.set][victim] <= 1'b1;
-        dirty_q[stage2.set][victim] <= stage2.install.kind != FILL_FOUND;
-      end
-    end
-  end
-
   // COMMANDS TO THE RECORD STORE
   always_comb begin
     cmd_valid = 1'b0;
@@ -692,7 +668,8 @@ module ndp_flow_tags
         cmd.state   = stage2.install.state;
         cmd.entry   = {stage2.set, victim};
         cmd.wb_en   = victim_valid && victim_dirty;
-        cmd.wb_slot = wb_free_slot;
+        cmd.wb_slot = wb.free_slot;
+        cmd.merge_slot = stage2.install.wb_slot;
       end
       OP_RESET: begin
         cmd_valid    = 1'b1;

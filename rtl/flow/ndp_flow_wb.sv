@@ -8,13 +8,17 @@ module ndp_flow_wb
     input cfg_t cfg,
 
     // SLOT ALLOCATION
-    input  logic                                   alloc_en,
-    input  wb_alloc_t                              alloc,
-    output logic                                   free_valid,
-    output logic      [    WB_W-1:0]               free_slot,
-    output logic                                   free_evt,
-    output logic      [WB_SLOTS-1:0]               busy,
-    output logic      [WB_SLOTS-1:0][BUCKET_W-1:0] busy_bucket,
+    input  logic      alloc_en,
+    input  wb_alloc_t alloc,
+    output wb_view_t  view,
+
+    // MERGES
+    input  logic                hold_en,      // a miss takes a slot's record
+    input  logic [    WB_W-1:0] hold_slot,
+    input  logic                merge_re,     // the record store reads it
+    input  logic [    WB_W-1:0] merge_slot,
+    output logic                merge_ready,
+    output logic [RECORD_W-1:0] merge_rdata,
 
     // BUCKET READS IN FLIGHT
     input logic [MSHRS-1:0]               mshr_reading,
@@ -47,7 +51,9 @@ module ndp_flow_wb
     output logic                  wlast,
     input  logic                  bvalid,
     input  logic [  AXI_ID_W-1:0] bid,
-    output logic                  bready
+    input  logic                  berror,      // SLVERR or DECERR
+    output logic                  bready,
+    output logic                  write_error
 );
 
   // Only the table bases and the bucket count are used here.
@@ -59,11 +65,12 @@ module ndp_flow_wb
   localparam int CLEAR_OUTSTANDING = 16;
   localparam int CLEAR_CNT_W = BUCKET_W + 1;
 
-  typedef enum logic [1:0] {
+  typedef enum logic [2:0] {
     W_FREE,
     W_WAIT_RECORD,
     W_SEND,
-    W_WAIT_B
+    W_WAIT_B,
+    W_HELD          // written, record still wanted by a merge
   } slot_state_e;
 
   typedef enum logic [3:0] {
@@ -83,6 +90,7 @@ module ndp_flow_wb
   logic          [   BUCKET_W-1:0] slot_bucket_q  [WB_SLOTS];
   logic          [            1:0] slot_dway_q    [WB_SLOTS];
   bucket_tag_t                     slot_tag_q     [WB_SLOTS];
+  logic          [   WB_SLOTS-1:0] slot_retire_q;
   logic          [ REST_KEY_W-1:0] slot_rest_q    [WB_SLOTS];
 
   engine_state_e                   engine_q;
@@ -104,6 +112,13 @@ module ndp_flow_wb
   logic                            slot_b;
   logic          [       WB_W-1:0] b_slot;
   logic                            aw_fire;
+  logic          [   WB_SLOTS-1:0] hold_q;
+  logic                            free_valid;
+  logic          [       WB_W-1:0] free_slot;
+  logic                            free_evt;
+  logic                            b_done;
+  logic                            b_held;
+  logic                            merge_done;
   logic                            w_fire;
 
   // A tag write waits for any read of its bucket still in flight.
@@ -125,9 +140,7 @@ module ndp_flow_wb
     send_any   = 1'b0;
     send_slot  = '0;
     for (int s = WB_SLOTS - 1; s >= 0; s--) begin
-      busy[s]        = slot_state_q[s] != W_FREE;
-      busy_bucket[s] = slot_bucket_q[s];
-      send_req[s]    = slot_state_q[s] == W_SEND && !read_open[s];
+      send_req[s] = slot_state_q[s] == W_SEND && !read_open[s];
       if (slot_state_q[s] == W_FREE) begin
         free_valid = 1'b1;
         free_slot  = WB_W'(s);
@@ -138,6 +151,21 @@ module ndp_flow_wb
       end
     end
   end
+
+  always_comb begin
+    for (int s = 0; s < WB_SLOTS; s++) begin
+      view.pending[s]  = slot_state_q[s] inside {W_WAIT_RECORD, W_SEND, W_WAIT_B};
+      view.bucket[s]   = slot_bucket_q[s];
+      view.dway[s]     = slot_dway_q[s];
+      view.tag[s]      = slot_tag_q[s];
+      view.retire[s]   = slot_retire_q[s];
+      view.key_rest[s] = slot_rest_q[s];
+    end
+  end
+
+  assign view.free_valid = free_valid;
+  assign view.free_slot  = free_slot;
+  assign view.free_evt   = free_evt;
 
   // RECORD DATA
   always_comb begin
@@ -155,10 +183,15 @@ module ndp_flow_wb
       .we   (rec_valid),
       .waddr(rec_slot),
       .wdata(rec_wdata),
-      .re   (start_send),
-      .raddr(send_slot),
+      .re   (start_send || merge_re),
+      .raddr(merge_re ? merge_slot : send_slot),
       .rdata(rec_rdata)
   );
+
+  // A merge read waits while the engine still sends a record from the
+  // read port, and a send waits for a merge read of the same cycle.
+  assign merge_ready = !(engine_q inside {E_AW_RECORD, E_W_RECORD0, E_W_RECORD1});
+  assign merge_rdata = rec_rdata;
 
   // RESPONSES
   always_ff @(posedge clk) begin
@@ -166,14 +199,24 @@ module ndp_flow_wb
   end
 
   assign clear_b = bvalid && bready && bid == CLEAR_ID;
-  assign slot_b  = bvalid && bready && bid != CLEAR_ID;
-  assign b_slot  = bid[WB_W-1:0];
+  assign slot_b = bvalid && bready && bid != CLEAR_ID;
+  assign b_slot = bid[WB_W-1:0];
+  assign write_error = bvalid && bready && berror;
+
+  // A slot whose record a merge still wants is kept past its last B. The
+  // last B still counts as a free event, because it unblocks a victim whose
+  // earlier copy was in this slot.
+  // A retire slot writes its tag alone.
+  assign b_done = slot_b && slot_bcount_q[b_slot] == (slot_retire_q[b_slot] ? 2'd0 : 2'd1);
+  assign b_held      = (hold_q[b_slot] && !(merge_re && merge_slot == b_slot)) ||
+                       (hold_en && hold_slot == b_slot);
+  assign merge_done = merge_re && slot_state_q[merge_slot] == W_HELD;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       free_evt <= 1'b0;
     end else begin
-      free_evt <= slot_b && slot_bcount_q[b_slot] == 2'd1;
+      free_evt <= b_done || merge_done;
     end
   end
 
@@ -184,14 +227,28 @@ module ndp_flow_wb
         slot_state_q[s]  <= W_FREE;
         slot_bcount_q[s] <= '0;
       end
+      hold_q <= '0;
     end else begin
+      if (hold_en) begin
+        hold_q[hold_slot] <= 1'b1;
+      end
+      if (merge_re) begin
+        hold_q[merge_slot] <= 1'b0;
+      end
+      if (merge_done) begin
+        slot_state_q[merge_slot] <= W_FREE;
+      end
       if (alloc_en) begin
         slot_state_q[free_slot]  <= W_WAIT_RECORD;
         slot_bcount_q[free_slot]  <= '0;
         slot_bucket_q[free_slot] <= alloc.bucket;
         slot_dway_q[free_slot]   <= alloc.dway;
         slot_tag_q[free_slot]    <= alloc.tag;
-        slot_rest_q[free_slot]   <= alloc.key_rest;
+        slot_retire_q[free_slot] <= alloc.retire;
+        if (alloc.retire) begin
+          slot_state_q[free_slot] <= W_SEND;
+        end
+        slot_rest_q[free_slot] <= alloc.key_rest;
       end
       if (rec_valid) begin
         slot_state_q[rec_slot] <= W_SEND;
@@ -200,8 +257,8 @@ module ndp_flow_wb
         slot_state_q[send_slot] <= W_WAIT_B;
       end
       if (slot_b) begin
-        if (slot_bcount_q[b_slot] == 2'd1) begin
-          slot_state_q[b_slot] <= W_FREE;
+        if (b_done) begin
+          slot_state_q[b_slot] <= b_held ? W_HELD : W_FREE;
         end
         slot_bcount_q[b_slot] <= slot_bcount_q[b_slot] + 2'd1;
       end
@@ -210,7 +267,7 @@ module ndp_flow_wb
 
   // WRITE ENGINE
   assign clear_total = CLEAR_CNT_W'(1) << cfg.bucket_log2;
-  assign start_send = engine_q == E_IDLE && send_any;
+  assign start_send = engine_q == E_IDLE && send_any && !merge_re;
   assign start_clear = engine_q == E_IDLE && !send_any && clear_active_q && unit_idle &&
                        clear_index_q != clear_total &&
                        clear_out_q != 5'(CLEAR_OUTSTANDING);
@@ -223,7 +280,9 @@ module ndp_flow_wb
     end else begin
       case (engine_q)
         E_IDLE: begin
-          if (start_send) begin
+          if (start_send && slot_retire_q[send_slot]) begin
+            engine_q <= E_AW_TAG;
+          end else if (start_send) begin
             engine_q <= E_AW_RECORD;
           end else if (start_clear) begin
             engine_q <= E_AW_CLEAR;

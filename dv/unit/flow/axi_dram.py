@@ -6,7 +6,9 @@ BEAT = 64
 
 
 class AxiDram:
-    """AXI4 slave on m_axi_*: random ready, random latency per ID, reads and writes unordered."""
+    """AXI4 slave on m_axi_*: random ready, random latency per ID, reads and writes unordered.
+
+    Addresses put in fail_reads or fail_writes get one SLVERR response."""
 
     def __init__(self, dut, clk, rng, cycles, ready_fraction=0.7, latency=(4, 60)):
         self.dut, self.clk, self.rng, self.cycles = dut, clk, rng, cycles
@@ -21,12 +23,16 @@ class AxiDram:
         self.w_beats = []
         self.pending_writes = []   # [apply_at, id, address, beats]
         self.b_due = {}            # id -> deque of due cycles
-        self.in_flight_writes = []  # (low, high, id) until B
+        self.in_flight_writes = []  # [low, high, id, issue cycle, strobes once W is in] until B
         self.in_flight_reads = []   # [low, high] until last R
         self.on_write = None       # callback(address, data bytes, strobes)
         self.read_count = 0
         self.write_count = 0
         self.check_overlap = True
+        self.fail_reads = set()     # addresses whose next read burst ends in SLVERR
+        self.fail_writes = set()    # addresses whose next write gets SLVERR
+        self.errors = 0
+        self.read_log = []
         for name in ("awready", "wready", "bvalid", "arready", "rvalid"):
             getattr(dut, f"m_axi_{name}").value = 0
         dut.m_axi_bresp.value = 0
@@ -80,6 +86,7 @@ class AxiDram:
                 self.in_flight_reads.append([low, high])
                 self.reads.setdefault(ident, deque()).append([self._delay(), address, beats, [low, high]])
                 self.read_count += 1
+                self.read_log.append(address)
 
             # READ DATA
             held = self.driven["r"]
@@ -95,6 +102,10 @@ class AxiDram:
                     ident = self.rng.choice(ready)
                     _, address, beats, span = self.reads[ident].popleft()
                     self.read_burst = [ident, address, beats, 0, span]
+                    failed = address in self.fail_reads
+                    self.fail_reads.discard(address)
+                    self.errors += failed
+                    dut.m_axi_rresp.value = 2 if failed else 0
             self.driven["r"] = held
             if self.read_burst and not held and self.rng.random() < self.ready_fraction:
                 ident, address, beats, beat, _ = self.read_burst
@@ -115,7 +126,7 @@ class AxiDram:
                 if self.check_overlap:
                     assert not self._overlaps(self.in_flight_reads, low, high), \
                         f"write {address:#x} while a read of it is in flight"
-                self.in_flight_writes.append((low, high, ident))
+                self.in_flight_writes.append([low, high, ident, now, None])
                 self.aw.append((ident, address, beats))
             if self.driven["w"] and int(dut.m_axi_wvalid.value):
                 self.w_beats.append((int(dut.m_axi_wdata.value).to_bytes(BEAT, "little"),
@@ -127,6 +138,10 @@ class AxiDram:
                 ident, address, beats = self.aw.popleft()
                 data = self.w_bursts.popleft()
                 assert len(data) == beats, f"write {address:#x}: {len(data)} beats for awlen {beats - 1}"
+                for entry in self.in_flight_writes:
+                    if entry[0] == address and entry[2] == ident and entry[4] is None:
+                        entry[4] = [strobe for _, strobe in data]
+                        break
                 self.pending_writes.append([now + self.rng.randint(*self.write_latency), ident,
                                             address, data])
             for item in [item for item in self.pending_writes if item[0] <= now]:
@@ -156,8 +171,13 @@ class AxiDram:
                 ready = [ident for ident, queue in self.b_due.items() if queue and queue[0][0] <= now]
                 if ready and self.rng.random() < self.ready_fraction:
                     ident = self.rng.choice(ready)
-                    self.driven["b"] = (ident, self.b_due[ident][0][1])
+                    address = self.b_due[ident][0][1]
+                    self.driven["b"] = (ident, address)
                     dut.m_axi_bid.value = ident
+                    failed = address in self.fail_writes
+                    self.fail_writes.discard(address)
+                    self.errors += failed
+                    dut.m_axi_bresp.value = 2 if failed else 0
             dut.m_axi_bvalid.value = int(self.driven["b"] is not None)
 
             self.driven["ar"] = int(self.rng.random() < self.ready_fraction)

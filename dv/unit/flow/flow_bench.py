@@ -45,6 +45,7 @@ class Flow:
         self.key, self.flow_id, self.state, self.tcp, self.scan = key, flow_id, state, tcp, scan
         self.pending = 0
         self.history = [(now, tcp, state)]
+        self.refills = []   # contents at each refill: an older write-back may still land
         self.lock = [Lock(), Lock()]
 
     def update(self, now, tcp=None, state=None):
@@ -80,7 +81,8 @@ class FlowBench:
                         bucket_log2=bucket_log2, bucket_base=0x10_0000_0000,
                         record_base=0x20_0000_0000, hash_key=self.rng.getrandbits(320),
                         time_prescale=0xFFFF, timeout_est=0xFFFF, timeout_syn=0xFFFF,
-                        timeout_closed=0xFFFF, quantum=2048, generation=7, start_state=5)
+                        timeout_closed=0xFFFF, timeout_hold=0xFFFF, sweep_interval=0,
+                        quantum=2048, generation=7, start_state=5)
         self.hash = Hasher(self.cfg["hash_key"])
         self.ready = ready
         self.hold_fraction = hold_fraction
@@ -108,6 +110,8 @@ class FlowBench:
         self.auto_serve = True
         self.held = []
         self.touched = {}
+        self.failing = False                  # after a table error, misses take the table-full outcome
+        self.retired = []                     # keys of ways freed by the aging sweep
 
     # SET-UP
     async def start(self, watchdog_cycles=200000):
@@ -251,6 +255,13 @@ class FlowBench:
         flow = self.flows.get(key)
         syn = packet.flags & (SYN | ACK) == SYN
         label = f"descriptor {tag}"
+        if self.failing and status in (T.LK_UNTRACKED, T.LK_REJECT):
+            if self.cfg["fail_closed"]:
+                self.expect_unpinned(result, bucket, T.LK_REJECT, T.RSN_TABLE_FULL, label)
+            else:
+                self.expect_unpinned(result, bucket, T.LK_UNTRACKED, None, label)
+            self.results.append(("lookup", tag, result))
+            return
         if flow is not None:
             assert status == T.LK_HIT, f"{label}: status {status}, expected hit"
             assert result["flow_id"] == flow.flow_id, f"{label}: flow id"
@@ -273,9 +284,12 @@ class FlowBench:
                 if previous is not None:
                     assert self.allow_takeover, \
                         f"{label}: took way {way} of a live flow ({self.describe(bucket)})"
-                    assert self.dram_only_syn(bucket, way), \
+                    # the install's own victim may be written back before the result
+                    filled = self.fill_times.get(entry)
+                    assert self.dram_only_syn(bucket, way, filled), \
                         f"{label}: took over way {way}, not a SYN-only way in DRAM alone " \
-                        f"({self.describe(bucket)})"
+                        f"({self.describe(bucket)}, filled at {filled}, writes in flight " \
+                        f"{[(hex(entry[0]), entry[3]) for entry in self.dram.in_flight_writes]})"
                     syn_only = sum(self.flows[k].state == FS_SYN_ONLY for k in ways if k is not None)
                     assert None not in ways or syn_only >= 2, \
                         f"{label}: took over way {way} with a free way left ({self.describe(bucket)})"
@@ -310,16 +324,25 @@ class FlowBench:
         return BUCKET_TAG.unpack(int.from_bytes(self.dram.read(address - address % 64, 64)[
             address % 64:address % 64 + 32], "little"))
 
-    def writing(self, bucket, way):
-        flow_id = 4 * bucket + way
-        spans = [(self.cfg["bucket_base"] + 128 * bucket, 128),
-                 (self.cfg["record_base"] + 128 * flow_id, 128)]
-        busy = [(low, high) for low, high, _ in self.dram.in_flight_writes]
-        return any(low < base + size and base < high for low, high in busy for base, size in spans)
+    def writing(self, bucket, way, before=None):
+        """A write to the way's record or tag is in flight (issued no later than before)."""
+        record = self.cfg["record_base"] + 128 * (4 * bucket + way)
+        tag = self.cfg["bucket_base"] + 128 * bucket + 32 * way
+        for low, high, _, issued, strobes in self.dram.in_flight_writes:
+            if before is not None and issued > before:
+                continue
+            if low < record + 128 and record < high:
+                return True
+            if low <= tag < high:
+                lane = (tag - low) // 64
+                covered = strobes is None or strobes[lane] >> (tag % 64) & 0xFFFFFFFF
+                if covered:
+                    return True
+        return False
 
-    def dram_only_syn(self, bucket, way):
+    def dram_only_syn(self, bucket, way, before=None):
         key = self.ways.get(bucket, [None] * 4)[way]
-        if key is None or self.cached(key) or self.writing(bucket, way):
+        if key is None or self.cached(key) or self.writing(bucket, way, before):
             return False
         tag = self.dram_tag(bucket, way)
         return tag["state"] == FS_SYN_ONLY and tag["key"] == key & ((1 << TAG_KEY_W) - 1)
@@ -357,6 +380,7 @@ class FlowBench:
                 self.holder[entry] = flow.key
                 self.cells[entry] = 0
             assert entry in self.fills, f"{label}: entry {entry} installed without a fill notice"
+            flow.refills.append((flow.tcp, list(flow.scan)))
             fill = self.fills.pop(entry)
             valid = [flow.tcp >> (TCP_DIR_W * d + 70) & 1 for d in range(2)]
             nxt = [flow.tcp >> (TCP_DIR_W * d) & MASK32 for d in range(2)]
@@ -471,6 +495,9 @@ class FlowBench:
         dut = self.dut
         self.hit_events = self.miss_events = 0
         self.fill_count = 0
+        self.fill_times = {}
+        self.error_events = 0
+        self.aged_events = 0
         while True:
             await RisingEdge(dut.clk)
             dut.now.value = self.cycles.now & 0xFFFF
@@ -479,9 +506,12 @@ class FlowBench:
             if int(dut.fill_valid.value):
                 fill = T.FILL.unpack(int(dut.fill_data.value))
                 self.fills[fill["entry"]] = fill
+                self.fill_times[fill["entry"]] = self.cycles.now
                 self.fill_count += 1
             self.hit_events += int(dut.hit_evt.value)
             self.miss_events += int(dut.miss_evt.value)
+            self.error_events += int(dut.table_error_evt.value)
+            self.aged_events += int(dut.aged_evt.value)
 
     # WRITE-BACK CHECK
     def on_dram_write(self, address, data):
@@ -497,8 +527,11 @@ class FlowBench:
             key = self.ways.get(flow_id >> 2, [None] * 4)[flow_id & 3]
             assert key is not None and key in self.flows, f"record write of unused flow {flow_id}"
             flow = self.flows[key]
-            assert TCP_CTX.pack(record["tcp"]) == flow.tcp, f"write-back of flow {flow_id}: TCP part"
+            tcp = TCP_CTX.pack(record["tcp"])
             scan = [SCAN_DIR.pack(part) for part in record["scan"]["dir"]]
+            if (tcp, scan) != (flow.tcp, flow.scan) and (tcp, scan) in flow.refills:
+                return
+            assert tcp == flow.tcp, f"write-back of flow {flow_id}: TCP part"
             assert scan == flow.scan, f"write-back of flow {flow_id}: scan part"
             assert record["key_rest"] == key >> TAG_KEY_W, f"write-back of flow {flow_id}: key rest"
             self.write_backs += 1
@@ -513,11 +546,23 @@ class FlowBench:
                     tag = BUCKET_TAG.unpack(int.from_bytes(word[32 * half:32 * half + 32], "little"))
                     key = self.ways.get(bucket, [None] * 4)[way]
                     assert key is not None, f"tag write to free way {way} of bucket {bucket}"
+                    if tag["state"] == FS_FREE:
+                        self.retire(bucket, way, key)
+                        continue
                     flow = self.flows[key]
                     assert tag["state"] == flow.state, f"tag of bucket {bucket} way {way}: state"
                     assert tag["key"] == key & ((1 << TAG_KEY_W) - 1), f"tag of bucket {bucket}: key"
         else:
             raise AssertionError(f"write outside the tables at {address:#x}")
+
+    def retire(self, bucket, way, key):
+        assert not any(holder == key and self.pins.get(entry, 0) for entry, holder in
+                       self.holder.items()), f"retired flow {key:#x} is pinned"
+        self.ways[bucket][way] = None
+        del self.flows[key]
+        for entry in [entry for entry, holder in self.holder.items() if holder == key]:
+            del self.holder[entry]
+        self.retired.append(key)
 
     # DRAM CONTENTS
     def check_dram(self):

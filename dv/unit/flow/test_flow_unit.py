@@ -2,7 +2,7 @@ import cocotb
 
 import ndp_types as T
 from flow_bench import ACK, SYN, FlowBench
-from model.layout import FLOW_KEY, FS_ESTABLISHED, FS_SYN_ONLY, REST_KEY_W, TAG_KEY_W
+from model.layout import FLOW_KEY, FS_ESTABLISHED, FS_FREE, FS_SYN_ONLY, REST_KEY_W, TAG_KEY_W
 
 
 async def settle(bench, packets):
@@ -132,6 +132,8 @@ async def random_traffic(dut, seed, bucket_log2, flows, packets, hold=0.0, ready
         await bench.clocks(rng.randint(0, 3))
         if bench.held and rng.random() < 0.01:
             bench.release_held()
+    # packets served after this would hold pins that nothing releases
+    bench.hold_fraction = 0.0
     bench.release_held()
     await settle(bench, sent)
     dut._log.info(f"hits {bench.hits} fills {bench.misses} write-backs {bench.write_backs} "
@@ -363,3 +365,293 @@ async def test_syn_takeover_oldest(dut):
         f"SYN took flow {taker.result['flow_id']}, the oldest SYN-only way is flow " \
         f"{older.flow_id} ({bench.describe(bucket)})"
     assert older.key in bench.lost and newer.key in bench.flows
+
+
+# DRAM ERROR RESPONSES
+
+def bucket_address(bench, bucket):
+    return bench.cfg["bucket_base"] + 128 * bucket
+
+
+def record_address(bench, flow_id):
+    return bench.cfg["record_base"] + 128 * flow_id
+
+
+def expect_table_full(bench, packets):
+    status = T.LK_REJECT if bench.cfg["fail_closed"] else T.LK_UNTRACKED
+    for packet in packets:
+        assert packet.result["status"] == status, \
+            f"descriptor {packet.tag}: status {packet.result['status']} after a table error"
+
+
+async def expect_error(bench, events=1):
+    for _ in range(200):
+        if bench.error_events >= events:
+            break
+        await bench.clocks(1)
+    await bench.clocks(5)
+    assert int(bench.dut.table_error.value) == 1, "table_error not set"
+    assert bench.error_events == events, f"{bench.error_events} error events, expected {events}"
+
+
+@cocotb.test()
+async def test_error_bucket_read(dut):
+    bench = FlowBench(dut, seed=31, bucket_log2=T.SET_W + 2)
+    await bench.start()
+    cached = bench.key_for()
+    await settle(bench, [bench.send(cached, SYN)])
+    bucket = (bench.bucket_of(cached) + 1) % (1 << bench.cfg["bucket_log2"])
+    bench.dram.fail_reads.add(bucket_address(bench, bucket))
+    bench.failing = True
+
+    # the packets parked on the failed read
+    waiting = [bench.send(bench.key_for(bucket), SYN) for _ in range(3)]
+    await settle(bench, waiting)
+    expect_table_full(bench, waiting)
+    await expect_error(bench)
+
+    # later misses fail without a read, cached flows go on
+    reads = bench.dram.read_count
+    later = [bench.send(bench.key_for(), SYN) for _ in range(3)]
+    hit = bench.send(cached, ACK)
+    await settle(bench, later + [hit])
+    expect_table_full(bench, later)
+    assert hit.result["status"] == T.LK_HIT, "cached flow lost after a table error"
+    assert bench.dram.read_count == reads, "DRAM read after a table error"
+
+    # a table clear ends it
+    bench.cfg["enable"] = 0
+    dut.cfg.value = T.CFG.pack(bench.cfg)
+    await bench.clocks(10)
+    await bench.table_clear()
+    assert int(dut.table_error.value) == 0, "table_error survived the table clear"
+    bench.cfg["enable"] = 1
+    dut.cfg.value = T.CFG.pack(bench.cfg)
+    bench.failing = False
+    await bench.clocks(4)
+    again = bench.send(bench.key_for(bucket), SYN)
+    await settle(bench, [again])
+    assert again.result["status"] == T.LK_NEW
+
+
+@cocotb.test()
+async def test_error_record_read(dut):
+    bench = FlowBench(dut, seed=32, bucket_log2=T.SET_W + 2, fail_closed=1)
+    await bench.start(watchdog_cycles=400000)
+    bucket = bench.rng.randrange(T.CACHE_SETS)
+    flow = await new_flow_in_state(bench, bucket, FS_ESTABLISHED)
+    await evict_set(bench, bucket)
+    assert not bench.cached(flow.key)
+    bench.dram.fail_reads.add(record_address(bench, flow.flow_id))
+    bench.failing = True
+    packets = [bench.send(flow.key, ACK), bench.send(bench.key_for(bucket), SYN)]
+    await settle(bench, packets)
+    expect_table_full(bench, packets)
+    assert packets[0].result["reason"] == T.RSN_TABLE_FULL
+    await expect_error(bench)
+
+
+@cocotb.test()
+async def test_error_write_back(dut):
+    bench = FlowBench(dut, seed=33, bucket_log2=T.SET_W + 2)
+    await bench.start(watchdog_cycles=400000)
+    bucket = bench.rng.randrange(T.CACHE_SETS)
+    await evict_set(bench, bucket)
+    flow = await new_flow_in_state(bench, bucket, FS_SYN_ONLY)
+    bench.dram.fail_writes.add(record_address(bench, flow.flow_id))
+    bench.failing = True
+    await evict_set(bench, bucket)
+    await expect_error(bench)
+    assert not bench.cached(flow.key), "flow not written back"
+
+    # its DRAM record is older than the lost write, so it must not resume from it
+    packet = bench.send(flow.key, ACK)
+    await settle(bench, [packet])
+    expect_table_full(bench, [packet])
+
+
+# WRITE-BACK MERGE
+
+@cocotb.test()
+async def test_wb_merge(dut):
+    bench = FlowBench(dut, seed=34, bucket_log2=T.SET_W + 2)
+    await bench.start(watchdog_cycles=400000)
+    bench.dram.write_latency = (150, 400)
+    bucket = bench.rng.randrange(T.CACHE_SETS)
+    await evict_set(bench, bucket)
+    other = await new_flow_in_state(bench, bucket, FS_ESTABLISHED)
+    await evict_set(bench, bucket)
+    flow = await new_flow_in_state(bench, bucket, FS_ESTABLISHED)
+
+    # evict the flow and miss on it while its write-back is still pending
+    touches = [bench.send(key, ACK) for key in bench.pool]
+    await bench.wait_packets(touches)
+    for _ in range(100):
+        if not bench.cached(flow.key):
+            break
+        await bench.clocks(1)
+    assert not bench.cached(flow.key), "flow not evicted"
+    assert bench.writing(bucket, flow.flow_id & 3), "write-back already done"
+    mark = len(bench.dram.read_log)
+    packets = [bench.send(flow.key, ACK), bench.send(other.key, ACK), bench.send(flow.key, ACK, 1)]
+    await settle(bench, packets)
+    assert all(packet.result["status"] == T.LK_HIT for packet in packets)
+    record = bench.cfg["record_base"] + 128 * flow.flow_id
+    assert record not in bench.dram.read_log[mark:], "merged record read from DRAM"
+    assert bench.cfg["record_base"] + 128 * other.flow_id in bench.dram.read_log[mark:]
+
+    # the merged flow is written back again with its newest data
+    await evict_set(bench, bucket)
+    assert not bench.cached(flow.key)
+    assert bench.check_dram() >= 2
+    bench.check_events()
+
+
+# AGING SWEEP
+
+FS_CLOSED = 3
+
+
+async def evict_with_pool(bench, bucket):
+    """Four established flows of the set's other bucket push the bucket's flows out to DRAM."""
+    other = bucket + T.CACHE_SETS
+    if not hasattr(bench, "pool"):
+        bench.pool = [bench.key_for(other) for _ in range(4)]
+        for key in bench.pool:
+            packet = bench.send(key, SYN)
+            await settle(bench, [packet])
+            await set_state(bench, packet.result["entry"], bench.flows[key], FS_ESTABLISHED)
+    else:
+        for key in bench.pool:
+            await settle(bench, [bench.send(key, ACK)])
+    await bench.drain()
+
+
+def set_sweep(bench, interval, **timeouts):
+    bench.cfg["sweep_interval"] = interval
+    for name, value in timeouts.items():
+        bench.cfg[f"timeout_{name}"] = value
+    bench.dut.cfg.value = T.CFG.pack(bench.cfg)
+
+
+async def sweep_through(bench, bucket, limit=200000):
+    """Lets the sweep visit the bucket, then stops it and waits for its writes to land."""
+    interval = bench.cfg["sweep_interval"]
+    set_sweep(bench, interval or 1)
+    pointer = bench.dut.u_flow.u_sweep.bucket_q
+    for _ in range(limit):
+        if int(pointer.value) == bucket:
+            break
+        await bench.clocks(1)
+    for _ in range(limit):
+        if int(pointer.value) != bucket:
+            break
+        await bench.clocks(1)
+    set_sweep(bench, 0)
+    await bench.clocks(300)
+    await bench.drain()
+
+
+def way_of(flow):
+    return flow.flow_id & 3
+
+
+@cocotb.test()
+async def test_sweep_timeouts(dut):
+    bench = FlowBench(dut, seed=41, bucket_log2=T.SET_W + 1, dram_latency=(4, 20))
+    await bench.start(watchdog_cycles=400000)
+    bucket = bench.rng.randrange(16)
+    flows = {state: await new_flow_in_state(bench, bucket, state)
+             for state in (FS_SYN_ONLY, FS_ESTABLISHED, FS_CLOSED)}
+    await evict_with_pool(bench, bucket)
+    assert not any(bench.cached(flow.key) for flow in flows.values())
+
+    # SYN-only and closed ways time out first
+    set_sweep(bench, 1, syn=300, closed=300)
+    await bench.clocks(400)
+    await sweep_through(bench, bucket)
+    assert flows[FS_SYN_ONLY].key in bench.retired and flows[FS_CLOSED].key in bench.retired
+    assert flows[FS_ESTABLISHED].key not in bench.retired, "established way retired early"
+    for state in (FS_SYN_ONLY, FS_CLOSED):
+        assert bench.dram_tag(bucket, way_of(flows[state]))["state"] == FS_FREE
+
+    # then the established one, once its own timeout is short
+    set_sweep(bench, 1, est=300)
+    await sweep_through(bench, bucket)
+    assert flows[FS_ESTABLISHED].key in bench.retired
+    assert bench.aged_events == len(bench.retired), \
+        f"{bench.aged_events} aged events for {len(bench.retired)} retired ways"
+
+
+@cocotb.test()
+async def test_sweep_cached_way(dut):
+    bench = FlowBench(dut, seed=42, bucket_log2=T.SET_W + 1, dram_latency=(4, 20))
+    await bench.start(watchdog_cycles=400000)
+    bucket = bench.rng.randrange(16)
+    flow = await new_flow_in_state(bench, bucket, FS_SYN_ONLY)
+    assert bench.cached(flow.key)
+    writes = bench.dram.write_count
+    set_sweep(bench, 1, syn=300)
+    await bench.clocks(400)
+    await sweep_through(bench, bucket)
+    assert flow.key in bench.retired, "idle cached way not retired"
+    assert bench.dram.write_count == writes + 1, "a retired cached way writes its tag alone"
+    assert bench.aged_events == 1
+    set_sweep(bench, 0)
+    again = bench.send(flow.key, SYN)
+    await settle(bench, [again])
+    assert again.result["status"] == T.LK_NEW, "retired flow still cached"
+
+
+@cocotb.test()
+async def test_sweep_pinned_way(dut):
+    bench = FlowBench(dut, seed=43, bucket_log2=T.SET_W + 1, dram_latency=(4, 20))
+    await bench.start(watchdog_cycles=400000)
+    bucket = bench.rng.randrange(16)
+    keys = await pin_set(bench, bucket, 1)
+    set_sweep(bench, 1, syn=300, est=300)
+    await bench.clocks(400)
+    pointer = bench.dut.u_flow.u_sweep.bucket_q
+    for _ in range(100000):
+        if int(pointer.value) == bucket:
+            break
+        await bench.clocks(1)
+    while int(pointer.value) == bucket:
+        await bench.clocks(1)
+    await bench.clocks(300)
+    assert keys[0] not in bench.retired, "pinned way retired"
+    set_sweep(bench, 0)
+    bench.release_held()
+    await bench.drain()
+    await sweep_through(bench, bucket)
+    assert keys[0] in bench.retired, "way not retired once unpinned"
+
+
+@cocotb.test()
+async def test_sweep_meets_miss(dut):
+    bench = FlowBench(dut, seed=44, bucket_log2=T.SET_W + 1, dram_latency=(20, 60))
+    await bench.start(watchdog_cycles=400000)
+    bucket = bench.rng.randrange(8, 24)
+    old = await new_flow_in_state(bench, bucket, FS_SYN_ONLY)
+    live = await new_flow_in_state(bench, bucket, FS_ESTABLISHED)
+    await evict_with_pool(bench, bucket)
+    set_sweep(bench, 1, syn=300)
+    await bench.clocks(400)
+
+    # misses to the bucket while its visit holds the MSHR
+    sweep = bench.dut.u_flow.u_sweep
+    for _ in range(100000):
+        if int(sweep.bucket_q.value) == bucket and int(sweep.state_q.value) == 2:
+            break
+        await bench.clocks(1)
+    reads = len(bench.dram.read_log)
+    packets = [bench.send(live.key, ACK)] + [bench.send(bench.key_for(bucket), SYN) for _ in range(3)]
+    await bench.wait_packets(packets)
+    set_sweep(bench, 0)
+    await bench.clocks(300)
+    await bench.drain()
+    assert old.key in bench.retired, "idle way not retired"
+    assert packets[0].result["status"] == T.LK_HIT
+    assert all(packet.result["status"] == T.LK_NEW for packet in packets[1:])
+    bucket_reads = bench.dram.read_log[reads:].count(bench.cfg["bucket_base"] + 128 * bucket)
+    assert bucket_reads >= 2, "the misses did not wait for the visit"

@@ -34,8 +34,10 @@ the host only after its verdict. Alerts leave on a 128-bit stream.
 - A keyed Toeplitz hash of the canonical bidirectional key, a DRAM flow
   table of four-way buckets with 32-byte tags and 128-byte records, and a
   four-way write-back context cache with pipelined misses through the MSHR
-  file, in-order replay of waiting packets, write-back of dirty victims and
-  a table-clear command.
+  file, in-order replay of waiting packets, write-back of dirty victims,
+  misses served from the write-back buffer, an aging sweep that frees idle
+  ways, the table-full outcome after a DRAM error response and a table-clear
+  command.
 - Per-direction TCP tracking with scaled windows and sequence wrap: the
   handshake, in-order segments, out-of-window segments and ACKs, RSTs
   honoured only at N, SYNs on established and closed flows, four
@@ -61,8 +63,8 @@ the host only after its verdict. Alerts leave on a 128-bit stream.
   loader, which reads a DFA image over AXI4 and writes every table copy at
   once.
 
-Not built yet: holding out-of-order segments, the aging sweep and the table
-swap under traffic (`doc/known_issues.rst`).
+Not built yet: holding out-of-order segments and the table swap under
+traffic (`doc/known_issues.rst`).
 
 ## Measured results
 
@@ -71,8 +73,8 @@ swap under traffic (`doc/known_issues.rst`).
 | minimum-size frames at 50 Gb/s (one every 5.4 cycles) | 0 ingress stall cycles over 1,600 frames (large build) | `make test` (`test_traffic.MinSizeLineRateTest`) |
 | dispatch with 32 backlogged flows at the full ingress rate (large build) | every engine busy 97.1% to 99.4% of the cycles with a direction ready, at most 16 cycles without a service start while an engine was free, up to 216 packets queued in the dispatcher | `make test` (`test_load.LoadSpreadTest`) |
 | in-order cached 1,460-byte segment, last beat in to first beat out | 1,539 cycles (target: payload + 96 = 1,556) | `make test` (`test_traffic.LatencyTest`) |
-| large build at 400 MHz, slow corner, by the synthesis layout estimate | met with 75 ps to spare, 924,983 cells, 2.47 mm2 with RAM macros | `make synth` |
-| DFA table loop (ideal clocks, unbuffered) | +698 ps | `make synth` |
+| large build at 400 MHz, slow corner, by the synthesis layout estimate | met with 13 ps to spare, 916,392 cells, 2.47 mm2 with RAM macros | `make synth` |
+| DFA table loop (ideal clocks, unbuffered) | +646 ps | `make synth` |
 
 Layout, equivalence checking, coverage, formal proofs and the 50 Gb/s IMIX,
 30% random-SYN and table-swap targets have not been run. `syn/README.rst`
