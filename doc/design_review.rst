@@ -271,3 +271,114 @@ write-back race with two-beat bucket reads held.
      - Accepted: it needs a chosen hash collision under a secret key. The
        cost is bounded by four record reads.
      - Listed in the known issues.
+
+Review of the held segments, table errors, sweep, RSTs and swap
+---------------------------------------------------------------
+
+The changes that build held segments, flow-table error responses, the
+write-back merge, the aging sweep, the order from untracked to tracked, RST
+generation and the table swap under traffic were reviewed by a reviewer who
+had only the requirements, the plan and a note of the changes. The note was
+written while the RTL was being written, so the review ran alongside it, not
+ahead of it. The reviewer found that the change of a table error during a
+clear, a held RST of a flow reset by a rule, two reset verdicts from the two
+directions of one flow, the sweep against a held segment or a miss of its
+bucket, and the swap's pause budget at 30% random SYNs hold. Rows D1 to D12
+are what it could show.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 40 8 30 17
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - D1
+     - A record read returns SLVERR while ten packets of its flow are parked.
+       If the MSHR were freed on the response, a newer packet of the flow
+       would miss, find no MSHR and go untracked ahead of the parked ones.
+     - critical
+     - A failed MSHR walks every parked packet out to the table-full outcome
+       before it frees.
+     - ``a_error_walk`` in the ndp_flow checker; unit test of a record read
+       error; ``test_races.ErrorParkedOrderTest``.
+   * - D2
+     - A write-back fails and DRAM keeps an older record. If the error state
+       ended when a table clear starts, a miss before the clear reaches the
+       bucket would resume from the old record.
+     - critical
+     - After an error nothing is read from DRAM until a clear. The table
+       clear must only be issued while disabled and idle.
+     - Rule of the table clear; ``test_races.ErrorClearTest``.
+   * - D3
+     - A cached flow whose bucket shares a pseudo-direction with a busy
+       untracked flow waits for its untracked jobs whenever its queue turns
+       non-empty, although it has no order with them.
+     - major
+     - Not changed. The wait applies only while a bucket is full and fails
+       open; it is listed in the known issues with the suggested fix (a
+       ticket taken once per cache entry at its fill).
+     - ``test_races.UnrelatedWaitTest`` reports the wait.
+   * - D4
+     - Two write-backs of one record in flight on two AXI IDs can commit in
+       the wrong order, and the flow's next miss would read the older copy.
+     - critical
+     - A dirty way whose earlier copy is still in the write-back buffer is
+       not chosen as a victim, and a miss takes the record from the buffer.
+     - Unit test of a merge racing a miss; ``test_races.WritebackReorderTest``.
+   * - D5
+     - The sweep decides to retire a cached way, and a hit or another
+       bucket's victim choice takes the entry before the retire lands.
+     - critical
+     - The sweep's retire of a cached way goes through the set pipeline,
+       which checks the pin and the key in the cycle it acts.
+     - ``a_sweep_unpinned`` in the ndp_flow checker; unit test of a pinned
+       way; ``test_races.SweepHitRaceTest``.
+   * - D6
+     - With one sweep pass of exactly 2^16 ticks, a dead flow is seen at the
+       same idle time on every visit and never retired.
+     - minor
+     - Software keeps the timeout plus one sweep pass under 2^16 ticks (a
+       rule of the specification).
+     - Aging sweep section of the specification.
+   * - D7
+     - A coalesced retransmission that fills a gap and overlaps a held
+       segment, or a gap filler refused by the per-flow cap because held
+       segments fill it, stalls the flow until the hold timeout.
+     - major
+     - See the known issues.
+     - ``test_races.CoalescedGapFillTest``.
+   * - D8
+     - A held segment released for re-entry and freed by its timeout in the
+       same cycle would re-enter from reused cells and release its pin twice.
+     - critical
+     - A released segment leaves the table in the cycle it is released.
+     - ``test_races.ReleaseTimeoutRaceTest``.
+   * - D9
+     - After a pickup no end is valid; a segment dropped by a rule moves N,
+       and the RST of a later reset carries that later sequence, which the
+       receiver ignores.
+     - major
+     - Not changed; listed in the known issues.
+     - ``test_races.PickupDroppedResetTest``.
+   * - D10
+     - A packet in mid-scan at a swap is rescanned in the new table from the
+       old table's state, with no flagged restart.
+     - critical
+     - See the table swap in the specification.
+     - ``test_races.SwapMidPacketRestartTest``.
+   * - D11
+     - A match still queued at the pause is resolved with the new accept
+       table and match list, and an abandoned packet's matches are resolved
+       twice.
+     - major
+     - See the table swap in the specification.
+     - ``test_races.SwapQueuedMatchTest``.
+   * - D12
+     - A transition row read returns SLVERR during the pause, and the engines
+       resume on a table that is half new.
+     - critical
+     - See the table swap in the specification.
+     - ``test_races.SwapRowErrorTest``.
