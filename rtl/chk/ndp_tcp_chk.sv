@@ -36,7 +36,7 @@ module ndp_tcp_chk
 
   function automatic logic tracked(input lk_status_e status);
     return (status == LK_HIT) || (status == LK_NEW) || (status == LK_PICKUP) ||
-           (status == LK_RESET_CMD);
+           (status == LK_RESET_CMD) || (status == LK_REENTRY);
   endfunction
 
   // The sum reads only the record lengths and count of the job.
@@ -105,7 +105,25 @@ module ndp_tcp_chk
   a_tracked_job :
   assert property (@(posedge clk) disable iff (!rst_n)
     job_valid && !job_data.pseudo |->
-    job_data.counted && !job_data.restart && (job_data.kind != SK_RESTART));
+    (job_data.counted == !job_data.hold) && !job_data.restart && (job_data.kind != SK_RESTART));
+
+  // HELD SEGMENTS
+  // A held segment writes nothing, so it changes no TCP state and adds no
+  // cells, and a released one is never held again.
+  a_hold_no_write :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    s3_go && rule_job_valid && rule_job.hold |-> !rule_wr_valid);
+
+  a_hold_once :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    s3_go && (s3_status == LK_REENTRY) |-> !(rule_job_valid && rule_job.hold));
+
+  a_hold_fields :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    job_valid && job_data.hold |->
+    !job_data.closes && !job_data.rec_write && !job_data.fresh &&
+    ((job_data.pay_len != '0) || job_data.flags[TCP_FIN] || job_data.flags[TCP_RST]) &&
+    !job_data.flags[TCP_SYN]);
 
   a_record_data :
   assert property (@(posedge clk) disable iff (!rst_n)

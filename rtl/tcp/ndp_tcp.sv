@@ -23,7 +23,7 @@ module ndp_tcp
 
   function automatic logic is_tracked(input lk_status_e status);
     return (status == LK_HIT) || (status == LK_NEW) || (status == LK_PICKUP) ||
-           (status == LK_RESET_CMD);
+           (status == LK_RESET_CMD) || (status == LK_REENTRY);
   endfunction
 
   // PIPELINE CONTROL

@@ -27,7 +27,8 @@ module ndp_tcp_rules
     CL_PURE_ACK,
     CL_RST,
     CL_RETRANS,
-    CL_FIN_REPEAT
+    CL_FIN_REPEAT,
+    CL_HOLD
   } class_e;
 
   logic     d;
@@ -40,6 +41,7 @@ module ndp_tcp_rules
   logic     ack;
   logic     has_data;
   logic     tracked;
+  logic     reentry;
   class_e   seg_class;
   reason_e  reason;
 
@@ -52,7 +54,8 @@ module ndp_tcp_rules
   assign rst      = op.seg.flags[TCP_RST];
   assign ack      = op.seg.flags[TCP_ACK];
   assign has_data = (op.seg.pay_len != '0);
-  assign tracked  = (op.status == LK_HIT) || (op.status == LK_NEW) || (op.status == LK_PICKUP);
+  assign reentry  = (op.status == LK_REENTRY);
+  assign tracked  = op.status inside {LK_HIT, LK_NEW, LK_PICKUP, LK_REENTRY};
 
   // RECORD CHAIN
   // Follow the records of d from the one at seq through back-to-back
@@ -128,7 +131,7 @@ module ndp_tcp_rules
         if (chk.seq_eq_nxt) begin
           seg_class = CL_RST;
         end else if (chk.nxt_lt_seq && chk.seq_le_wre) begin
-          reason = RSN_OOO_TABLE;
+          seg_class = CL_HOLD;
         end else begin
           reason = RSN_RST_INEXACT;
         end
@@ -170,7 +173,7 @@ module ndp_tcp_rules
         reason = RSN_OUT_WINDOW;
       end
     end else if (chk.nxt_lt_seq && (!own.ack_seen || chk.end_le_wre)) begin
-      reason = RSN_OOO_TABLE;
+      seg_class = CL_HOLD;
     end else if (chk.seq_lt_nxt) begin
       if (has_data && chain_found && chk.end_le_nxt) begin
         seg_class = CL_RETRANS;
@@ -181,6 +184,13 @@ module ndp_tcp_rules
       end
     end else begin
       reason = RSN_OUT_WINDOW;
+    end
+
+    // A released segment is past its gap, so one still beyond N is dropped
+    // rather than held a second time.
+    if (reentry && (seg_class == CL_HOLD)) begin
+      seg_class = CL_DROP;
+      reason    = RSN_OOO_TABLE;
     end
   end
 
@@ -196,9 +206,10 @@ module ndp_tcp_rules
   logic     ctx_changed;
   logic     repeated;  // retransmitted data or FIN, no state change
 
-  assign repeated = (seg_class == CL_RETRANS) || (seg_class == CL_FIN_REPEAT);
+  assign repeated = (seg_class == CL_RETRANS) || (seg_class == CL_FIN_REPEAT) ||
+                    (seg_class == CL_HOLD);
 
-  assign accepted = (seg_class != CL_DROP);
+  assign accepted = (seg_class != CL_DROP) && (seg_class != CL_HOLD);
   assign opens = (seg_class == CL_FIRST_SYN) || (seg_class == CL_SYN_ACK);
   assign takes_ack    = (seg_class == CL_SYN_ACK) ||
                         (((seg_class == CL_IN_ORDER) || (seg_class == CL_PURE_ACK)) && ack);
@@ -309,6 +320,7 @@ module ndp_tcp_rules
     job.seq       = op.data_seq;
     job.ack       = op.seg.ack;
     job.flags     = op.seg.flags;
+    job.window    = op.seg.window;
     if (op.status == LK_UNTRACKED) begin
       job.entry   = ENTRY_W'(op.flow_id[4:2]);
       job.pseudo  = 1'b1;
@@ -317,7 +329,9 @@ module ndp_tcp_rules
     end else begin
       job.entry     = op.entry;
       job.dir       = d;
-      job.counted   = 1'b1;
+      job.counted   = (seg_class != CL_HOLD);
+      job.hold      = (seg_class == CL_HOLD);
+      job.closes    = (state_next == FS_CLOSED) && (op.state_before != FS_CLOSED);
       job.kind      = kind;
       job.fresh     = own.scan_reset && !repeated;
       job.rec_write = takes_record;
@@ -384,8 +398,8 @@ module ndp_tcp_rules
         wr_valid = 1'b1;
       end
       default: begin
-        job_valid = tracked && accepted;
-        cmd_valid = tracked && !accepted;
+        job_valid = tracked && (accepted || (seg_class == CL_HOLD));
+        cmd_valid = tracked && (seg_class == CL_DROP);
         wr_valid  = tracked && accepted;
       end
     endcase
