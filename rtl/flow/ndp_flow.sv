@@ -147,6 +147,9 @@ module ndp_flow
       .reset_valid    (reset_cmd.valid),
       .reset_ready    (reset_cmd.ready),
       .reset_data     (reset_cmd.data),
+      .reentry_valid  (reentry.valid),
+      .reentry_ready  (reentry.ready),
+      .reentry_data   (reentry.data),
       .replay_valid   (replay_valid),
       .replay_req     (replay_req),
       .replay_grant   (replay_grant),
@@ -342,8 +345,7 @@ module ndp_flow
       .bready      (axi.bready)
   );
 
-  // HELD SEGMENT RE-ENTRY AND TABLE ERRORS (not built)
-  assign reentry.ready   = 1'b0;
+  // TABLE ERRORS (not built)
   assign table_error     = 1'b0;
   assign table_error_evt = 1'b0;
   assign aged_evt        = 1'b0;

@@ -19,7 +19,8 @@ package ndp_flow_pkg;
     OP_REPLAY  = 3'd3,
     OP_INSTALL = 3'd4,
     OP_RESET   = 3'd5,
-    OP_NEW     = 3'd6
+    OP_NEW     = 3'd6,
+    OP_REENTRY = 3'd7
   } op_e;
 
   typedef enum logic [1:0] {

@@ -23,6 +23,12 @@ module ndp_flow_tags
     input  logic       reset_valid,
     output logic       reset_ready,
     input  reset_cmd_t reset_data,
+    input  logic       reentry_valid,
+    output logic       reentry_ready,
+    // A released segment's scan fields are rebuilt by ndp_tcp.
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  job_t       reentry_data,
+    /* verilator lint_on UNUSEDSIGNAL */
 
     // MSHR REQUESTS
     input  logic      replay_valid,
@@ -208,9 +214,32 @@ module ndp_flow_tags
   assign new_ready = (window_wr - window_head) != NEW_PTR_W'(NEW_DEPTH);
   assign window_push = new_valid && new_ready;
   assign window_has_unissued = window_issue != window_wr;
-  assign producers = 2'(stage1.op inside {OP_REPLAY, OP_INSTALL, OP_RESET, OP_NEW})
-                   + 2'(stage2.op inside {OP_REPLAY, OP_INSTALL, OP_RESET, OP_NEW});
+  assign producers = 2'(stage1.op inside {OP_REPLAY, OP_INSTALL, OP_RESET, OP_REENTRY, OP_NEW})
+                   + 2'(stage2.op inside {OP_REPLAY, OP_INSTALL, OP_RESET, OP_REENTRY, OP_NEW});
   assign sel_producer = cmd_space > 3'(producers);
+
+  // HELD SEGMENT DESCRIPTOR
+  // A released segment is looked up by its cache entry, so its key is not
+  // needed; the rest of the descriptor comes back from its job.
+  desc_t reentry_desc;
+
+  always_comb begin
+    reentry_desc           = '0;
+    reentry_desc.handle    = reentry_data.handle;
+    reentry_desc.frame_len = reentry_data.frame_len;
+    reentry_desc.cells     = reentry_data.cells;
+    reentry_desc.port      = reentry_data.port;
+    reentry_desc.is_v6     = reentry_data.is_v6;
+    reentry_desc.dir       = reentry_data.dir;
+    reentry_desc.l3_off    = reentry_data.l3_off;
+    reentry_desc.l4_off    = reentry_data.l4_off;
+    reentry_desc.pay_off   = reentry_data.pay_off;
+    reentry_desc.pay_len   = reentry_data.pay_len;
+    reentry_desc.seq       = reentry_data.seq;
+    reentry_desc.ack       = reentry_data.ack;
+    reentry_desc.flags     = reentry_data.flags;
+    reentry_desc.window    = reentry_data.window;
+  end
 
   always_comb begin
     sel           = '0;
@@ -219,6 +248,7 @@ module ndp_flow_tags
     replay_grant  = 1'b0;
     install_grant = 1'b0;
     reset_ready   = 1'b0;
+    reentry_ready = 1'b0;
     issue_new     = 1'b0;
     sel_bucket    = window_hash[window_issue[1:0]][BUCKET_W-1:0] & bucket_mask;
     if (tcp_valid) begin
@@ -253,6 +283,12 @@ module ndp_flow_tags
       sel.set     = reset_data.entry[ENTRY_W-1:2];
       sel.way     = reset_data.entry[1:0];
       sel.dir     = reset_data.dir;
+    end else if (reentry_valid && sel_producer) begin
+      reentry_ready = 1'b1;
+      sel.op        = OP_REENTRY;
+      sel.desc      = reentry_desc;
+      sel.set       = reentry_data.entry[ENTRY_W-1:2];
+      sel.way       = reentry_data.entry[1:0];
     end else if (window_has_unissued && !retry && sel_producer) begin
       issue_new  = 1'b1;
       sel.op     = OP_NEW;
@@ -263,7 +299,7 @@ module ndp_flow_tags
     end
   end
 
-  assign tag_re  = sel.op inside {OP_REPLAY, OP_INSTALL, OP_RESET, OP_NEW};
+  assign tag_re  = sel.op inside {OP_REPLAY, OP_INSTALL, OP_RESET, OP_REENTRY, OP_NEW};
   assign meta_re = sel.op != OP_NONE;
 
   always_ff @(posedge clk) begin
@@ -700,6 +736,17 @@ module ndp_flow_tags
         cmd.entry    = stage2_entry;
         cmd.flow_id  = {stage2_tag.way[stage2.way].bucket, stage2_tag.way[stage2.way].dway};
         cmd.desc.dir = stage2.dir;
+        cmd.read_ctx = 1'b1;
+      end
+      // The held segment still holds the pin it took at its first lookup,
+      // so the entry is the same flow and no pin is taken here.
+      OP_REENTRY: begin
+        cmd_valid    = 1'b1;
+        cmd.status   = LK_REENTRY;
+        cmd.desc     = stage2.desc;
+        cmd.entry    = stage2_entry;
+        cmd.flow_id  = {stage2_tag.way[stage2.way].bucket, stage2_tag.way[stage2.way].dway};
+        cmd.cells    = stage2_meta.way[stage2.way].cells;
         cmd.read_ctx = 1'b1;
       end
       default: begin
