@@ -37,6 +37,7 @@ rtl/flow/ndp_flow_wb.sv
 rtl/tcp/ndp_tcp.sv
 rtl/tcp/ndp_tcp_rules.sv
 rtl/disp/ndp_disp.sv
+rtl/disp/ndp_disp_ooo.sv
 rtl/disp/ndp_disp_pick.sv
 rtl/disp/ndp_disp_queue.sv
 rtl/disp/ndp_disp_slot.sv

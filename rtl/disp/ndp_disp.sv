@@ -3,16 +3,17 @@ module ndp_disp
   import ndp_pkg::*;
   import ndp_disp_pkg::*;
 (
-    input logic           clk,
-    input logic           rst_n,
-    input cfg_t           cfg,
-          ndp_hs_if.dst   job,
-          ndp_ptab_if.src ptab,
-          ndp_sctx_if.src sctx,
-          ndp_eng_if.disp eng,
-          ndp_hs_if.src   reentry,
-          ndp_hs_if.src   disp_cmd,
-    output logic          held_evt
+    input  logic                        clk,
+    input  logic                        rst_n,
+    input  cfg_t                        cfg,
+    input  logic           [TIME_W-1:0] now,
+           ndp_hs_if.dst                job,
+           ndp_ptab_if.src              ptab,
+           ndp_sctx_if.src              sctx,
+           ndp_eng_if.disp              eng,
+           ndp_hs_if.src                reentry,
+           ndp_hs_if.src                disp_cmd,
+    output logic                        held_evt
 );
 
   localparam int WR_FIFO_DEPTH = 8;
@@ -20,7 +21,7 @@ module ndp_disp
   localparam int WR_FIFO_LIMIT = WR_FIFO_DEPTH - 3;  // room for two in the pipeline
   localparam int TAG_DEPTH = ENGINES;
 
-  // Only the quantum is used here.
+  // Only the quantum and the hold timeout are used here.
   /* verilator lint_off UNUSEDSIGNAL */
   cfg_t unused_cfg;
   /* verilator lint_on UNUSEDSIGNAL */
@@ -75,6 +76,16 @@ module ndp_disp
       .enq_wr    (enq_wr)
   );
 
+  // OUT-OF-ORDER TABLE SIGNALS
+  logic                     ooo_job_ready;
+  logic                     ooo_wr_valid;
+  logic                     ooo_wr_ready;
+  job_t                     ooo_wr_job;
+  logic                     ooo_rd_valid;
+  logic                     ooo_rd_grant;
+  logic [       CELL_W-1:0] ooo_rd_handle;
+  logic                     ooo_rsp_valid;
+
   // QUEUE OPERATION ARBITER
   // Enqueues and slot operations take turns when both wait, so enqueues keep
   // at least half of the queue pipeline however many slots are busy.
@@ -87,7 +98,7 @@ module ndp_disp
   logic [      ENGINES-1:0] slot_pick;
 
   assign enq_room     = (wr_count <= WR_FIFO_CNT_W'(WR_FIFO_LIMIT));
-  assign enq_request  = init_done && job.valid && enq_room;
+  assign enq_request  = init_done && job.valid && enq_room && ooo_job_ready && !job.data.hold;
   assign slot_request = init_done ? slot_q_valid : '0;
   assign enq_grant    = enq_request && (enq_turn || !(|slot_request));
 
@@ -111,7 +122,7 @@ module ndp_disp
 
   assign q_valid      = enq_grant || (|slot_request);
   assign slot_q_grant = enq_grant ? '0 : slot_pick;
-  assign job.ready    = enq_grant;
+  assign job.ready    = job.data.hold ? (init_done && ooo_job_ready) : enq_grant;
 
   always_comb begin
     q_req = '0;
@@ -174,8 +185,16 @@ module ndp_disp
 
   // PACKET TABLE WRITES
   // An enqueue writes its job at its own handle and, behind a non-empty
-  // queue, the link from the old tail; both leave through one port.
+  // queue, the link from the old tail; both leave through one port. A held
+  // job is written at its handle in a cycle with no enqueue write.
   logic    wr_valid;
+  enq_wr_t wr_in;
+  enq_wr_t ooo_wr;
+
+  assign ooo_wr_ready = !enq_push && enq_room;
+  assign ooo_wr       = '{job: ooo_wr_job, link: 1'b0, tail: '0};
+  assign wr_in        = enq_push ? enq_wr : ooo_wr;
+
   enq_wr_t wr_head;
   logic    wr_link_phase;
   logic    wr_pop;
@@ -189,9 +208,9 @@ module ndp_disp
   ) u_wr_fifo (
       .clk      (clk),
       .rst_n    (rst_n),
-      .in_valid (enq_push),
+      .in_valid (enq_push || (ooo_wr_valid && ooo_wr_ready)),
       .in_ready (wr_in_ready),
-      .in_data  (enq_wr),
+      .in_data  (wr_in),
       .out_valid(wr_valid),
       .out_ready(wr_pop),
       .out_data (wr_head),
@@ -231,9 +250,13 @@ module ndp_disp
   /* verilator lint_on UNUSEDSIGNAL */
   logic                           writes_idle;
 
-  assign writes_idle = (wr_count == '0) && !enq_push;
+  logic                           rd_ooo_q;
+  logic                           rd_tag_ooo;
+
+  assign writes_idle = (wr_count == '0) && !enq_push && !ooo_wr_valid;
   assign rd_load     = (!rd_valid_q || ptab.rd_ready) && writes_idle && rd_tag_ready &&
-                       (|slot_rd_valid);
+                       ((|slot_rd_valid) || ooo_rd_valid);
+  assign ooo_rd_grant = rd_load && ooo_rd_valid;
 
   ndp_rr_arb #(
       .N(ENGINES)
@@ -241,7 +264,7 @@ module ndp_disp
       .clk    (clk),
       .rst_n  (rst_n),
       .req    (slot_rd_valid),
-      .advance(rd_load),
+      .advance(rd_load && !ooo_rd_valid),
       .grant  (rd_pick)
   );
 
@@ -254,7 +277,7 @@ module ndp_disp
     end
   end
 
-  assign slot_rd_grant = rd_load ? rd_pick : '0;
+  assign slot_rd_grant = (rd_load && !ooo_rd_valid) ? rd_pick : '0;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -268,8 +291,9 @@ module ndp_disp
 
   always_ff @(posedge clk) begin
     if (rd_load) begin
-      rd_handle_q <= slot_rd_handle[rd_pick_slot];
+      rd_handle_q <= ooo_rd_valid ? ooo_rd_handle : slot_rd_handle[rd_pick_slot];
       rd_slot_q   <= rd_pick_slot;
+      rd_ooo_q    <= ooo_rd_valid;
     end
   end
 
@@ -277,23 +301,25 @@ module ndp_disp
   assign ptab.rd_handle = rd_handle_q;
 
   ndp_fifo #(
-      .WIDTH(SLOT_W),
+      .WIDTH(SLOT_W + 1),
       .DEPTH(TAG_DEPTH)
   ) u_rd_tags (
       .clk      (clk),
       .rst_n    (rst_n),
       .in_valid (rd_valid_q && ptab.rd_ready),
       .in_ready (rd_tag_ready),
-      .in_data  (rd_slot_q),
+      .in_data  ({rd_ooo_q, rd_slot_q}),
       .out_valid(rd_tag_valid),
       .out_ready(ptab.rsp_valid),
-      .out_data (rd_tag),
+      .out_data ({rd_tag_ooo, rd_tag}),
       .count    (rd_tag_count)
   );
 
+  assign ooo_rsp_valid = ptab.rsp_valid && rd_tag_ooo;
+
   always_comb begin
     slot_rd_rsp = '0;
-    slot_rd_rsp[rd_tag] = ptab.rsp_valid;
+    slot_rd_rsp[rd_tag] = ptab.rsp_valid && !rd_tag_ooo;
   end
 
   // SCAN PART LOADS
@@ -450,11 +476,27 @@ module ndp_disp
     );
   end
 
-  // OUT-OF-ORDER TABLE (not built: nothing is held)
-  assign reentry.valid  = 1'b0;
-  assign reentry.data   = '0;
-  assign disp_cmd.valid = 1'b0;
-  assign disp_cmd.data  = '0;
-  assign held_evt       = 1'b0;
+  // OUT-OF-ORDER TABLE
+  ndp_disp_ooo u_ooo (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .now          (now),
+      .timeout      (cfg.timeout_hold),
+      .job_valid    (job.valid),
+      .job_ready    (ooo_job_ready),
+      .job_take     (job.ready),
+      .job          (job.data),
+      .hold_wr_valid(ooo_wr_valid),
+      .hold_wr_ready(ooo_wr_ready),
+      .hold_wr_job  (ooo_wr_job),
+      .rd_valid     (ooo_rd_valid),
+      .rd_grant     (ooo_rd_grant),
+      .rd_handle    (ooo_rd_handle),
+      .rd_rsp_valid (ooo_rsp_valid),
+      .rd_rsp_job   (ptab.rsp_job),
+      .reentry      (reentry),
+      .disp_cmd     (disp_cmd),
+      .held_evt     (held_evt)
+  );
 
 endmodule

@@ -60,6 +60,21 @@ package ndp_disp_pkg;
     return {1'b0, entry, dir};
   endfunction
 
+  // OUT-OF-ORDER TABLE
+  localparam int OOO_DIR_W = $clog2(OOO_DIRS);
+  localparam int OOO_SEG_W = $clog2(OOO_SEGS);
+  localparam int OOO_COUNT_W = OOO_SEG_W + 1;
+  localparam int OOO_SPAN_W = LEN_W + 1;
+  localparam int OOO_POOL_W = $clog2(OOO_POOL_CELLS + 1);
+
+  // one held segment; span is its length with FIN, at least 1 (a bare RST)
+  typedef struct packed {
+    logic [31:0]              seq;
+    logic [OOO_SPAN_W-1:0]    span;
+    logic [CELL_W-1:0]        handle;
+    logic [FRAME_CELLS_W-1:0] cells;
+  } held_t;
+
   function automatic logic is_pseudo(input logic [DIR_W-1:0] dir_index);
     return dir_index >= DIR_W'(TRACKED_DIRS);
   endfunction

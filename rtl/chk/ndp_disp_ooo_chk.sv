@@ -1,0 +1,190 @@
+// Rules of the out-of-order table: order, caps, pins and one exit per segment.
+module ndp_disp_ooo_chk
+  import ndp_pkg::*;
+  import ndp_disp_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    // TABLE
+    input logic  [  OOO_DIRS-1:0]                  dir_valid,
+    input logic  [  OOO_DIRS-1:0]                  dir_freeing,
+    input logic  [  OOO_DIRS-1:0][    ENTRY_W-1:0] dir_entry,
+    input logic  [  OOO_DIRS-1:0][OOO_COUNT_W-1:0] dir_count,
+    input held_t [  OOO_DIRS-1:0][   OOO_SEGS-1:0] list,
+    input logic  [OOO_POOL_W-1:0]                  held_cells,
+
+    // SEGMENTS IN AND OUT
+    input logic              take,
+    input logic [CELL_W-1:0] take_handle,
+    input logic              release_go,
+    input logic [CELL_W-1:0] release_handle,
+    input logic              drain,
+    input logic [CELL_W-1:0] drain_handle,
+
+    // OUTPUTS
+    // Only the flags of the outputs are checked here.
+    /* verilator lint_off UNUSEDSIGNAL */
+    input logic       reentry_valid,
+    input job_t       reentry_data,
+    input logic       cmd_valid,
+    input frame_cmd_t cmd_data
+    /* verilator lint_on UNUSEDSIGNAL */
+);
+
+  // SORTED WITHOUT OVERLAP
+  logic unsorted;
+  logic bad_count;
+
+  always_comb begin
+    unsorted  = 1'b0;
+    bad_count = 1'b0;
+    for (int k = 0; k < OOO_DIRS; k++) begin
+      if (dir_valid[k]) begin
+        if ((dir_count[k] == '0) || (dir_count[k] > OOO_COUNT_W'(OOO_SEGS))) begin
+          bad_count = 1'b1;
+        end
+        for (int s = 1; s < OOO_SEGS; s++) begin
+          if ((OOO_COUNT_W'(s) < dir_count[k]) && !seq_le(
+                  list[k][s-1].seq + 32'(list[k][s-1].span), list[k][s].seq
+              )) begin
+            unsorted = 1'b1;
+          end
+        end
+      end else if (dir_freeing[k]) begin
+        bad_count = 1'b1;
+      end
+    end
+  end
+
+  a_sorted :
+  assert property (@(posedge clk) disable iff (!rst_n) !unsorted);
+
+  a_count :
+  assert property (@(posedge clk) disable iff (!rst_n) !bad_count);
+
+  // THREE WAYS A SET
+  logic too_many_ways;
+
+  always_comb begin
+    logic [WAYS-1:0] ways;
+    too_many_ways = 1'b0;
+    for (int k = 0; k < OOO_DIRS; k++) begin
+      ways = '0;
+      for (int j = 0; j < OOO_DIRS; j++) begin
+        if (dir_valid[k] && dir_valid[j] &&
+            (dir_entry[j][ENTRY_W-1:2] == dir_entry[k][ENTRY_W-1:2])) begin
+          ways[dir_entry[j][1:0]] = 1'b1;
+        end
+      end
+      if (ways == '1) begin
+        too_many_ways = 1'b1;
+      end
+    end
+  end
+
+  a_three_ways :
+  assert property (@(posedge clk) disable iff (!rst_n) !too_many_ways);
+
+  // POOL
+  logic [31:0] cells_sum;
+  logic [31:0] segs_sum;
+
+  always_comb begin
+    cells_sum = '0;
+    segs_sum  = '0;
+    for (int k = 0; k < OOO_DIRS; k++) begin
+      if (dir_valid[k]) begin
+        segs_sum = segs_sum + 32'(dir_count[k]);
+        for (int s = 0; s < OOO_SEGS; s++) begin
+          if (OOO_COUNT_W'(s) < dir_count[k]) begin
+            cells_sum = cells_sum + 32'(list[k][s].cells);
+          end
+        end
+      end
+    end
+  end
+
+  a_pool_cap :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (32'(held_cells) == cells_sum) && (held_cells <= OOO_POOL_W'(OOO_POOL_CELLS)));
+
+  // ONE EXIT PER SEGMENT
+  // Each handle taken in is marked until it leaves by re-entry or on the
+  // command channel; it can neither be taken twice nor leave unmarked.
+  logic [CELLS-1:0] held;
+  logic [     31:0] held_total;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      held <= '0;
+    end else begin
+      if (release_go) begin
+        held[release_handle] <= 1'b0;
+      end
+      if (drain) begin
+        held[drain_handle] <= 1'b0;
+      end
+      if (take) begin
+        held[take_handle] <= 1'b1;
+      end
+    end
+  end
+
+  always_comb begin
+    held_total = '0;
+    for (int c = 0; c < CELLS; c++) begin
+      held_total = held_total + 32'(held[c]);
+    end
+  end
+
+  a_take_once :
+  assert property (@(posedge clk) disable iff (!rst_n) take |-> !held[take_handle]);
+
+  a_release_held :
+  assert property (@(posedge clk) disable iff (!rst_n) release_go |-> held[release_handle]);
+
+  a_drain_held :
+  assert property (@(posedge clk) disable iff (!rst_n) drain |-> held[drain_handle]);
+
+  a_exit_once :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    !(release_go && drain && (release_handle == drain_handle)));
+
+  a_held_total :
+  assert property (@(posedge clk) disable iff (!rst_n) held_total == segs_sum);
+
+  // PINS KEPT
+  // A held segment leaves with its pin and with no cells counted, whichever
+  // way it leaves.
+  a_cmd_pin :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    cmd_valid |-> cmd_data.pinned && !cmd_data.counted && !cmd_data.bypass &&
+    (cmd_data.reason inside {RSN_OOO_TABLE, RSN_OOO_POOL, RSN_OVERLAP, RSN_CLOSED}));
+
+  a_reentry_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    reentry_valid |-> reentry_data.hold && !reentry_data.counted && !reentry_data.pseudo);
+
+endmodule
+
+bind ndp_disp_ooo ndp_disp_ooo_chk u_ndp_disp_ooo_chk (
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .dir_valid     (dir_valid),
+    .dir_freeing   (dir_freeing),
+    .dir_entry     (dir_entry),
+    .dir_count     (dir_count),
+    .list          (list),
+    .held_cells    (held_cells),
+    .take          (held_evt),
+    .take_handle   (s2_job.handle),
+    .release_go    (s2_go && release_head),
+    .release_handle(head.handle),
+    .drain         (drain),
+    .drain_handle  (drain_seg.handle),
+    .reentry_valid (reentry.valid),
+    .reentry_data  (reentry.data),
+    .cmd_valid     (disp_cmd.valid),
+    .cmd_data      (disp_cmd.data)
+);

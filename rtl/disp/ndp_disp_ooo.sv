@@ -1,0 +1,442 @@
+// Out-of-order table: held segments per flow direction, sorted by sequence.
+module ndp_disp_ooo
+  import ndp_pkg::*;
+  import ndp_disp_pkg::*;
+(
+    input logic              clk,
+    input logic              rst_n,
+    input logic [TIME_W-1:0] now,
+    input logic [TIME_W-1:0] timeout,
+
+    // JOBS FROM ndp_tcp
+    input  logic job_valid,
+    output logic job_ready,  // the table can look at a job this cycle
+    input  logic job_take,   // the job is taken by the dispatcher
+    input  job_t job,
+
+    // PACKET TABLE
+    output logic              hold_wr_valid,
+    input  logic              hold_wr_ready,
+    output job_t              hold_wr_job,
+    output logic              rd_valid,
+    input  logic              rd_grant,
+    output logic [CELL_W-1:0] rd_handle,
+    input  logic              rd_rsp_valid,
+    input  job_t              rd_rsp_job,
+
+    // RELEASES, FREES AND EVENTS
+           ndp_hs_if.src reentry,
+           ndp_hs_if.src disp_cmd,
+    output logic         held_evt
+);
+
+  localparam int RELEASE_DEPTH = 8;
+  localparam int MAX_WAYS = WAYS - 1;  // ways of a set that held segments may pin
+
+  // TABLE
+  logic  [  OOO_DIRS-1:0]                  dir_valid;
+  logic  [  OOO_DIRS-1:0]                  dir_freeing;
+  logic  [  OOO_DIRS-1:0]                  dir_closed;  // freed by a close
+  logic  [  OOO_DIRS-1:0][    ENTRY_W-1:0] dir_entry;
+  logic  [  OOO_DIRS-1:0]                  dir_side;
+  logic  [  OOO_DIRS-1:0][OOO_COUNT_W-1:0] dir_count;
+  logic  [  OOO_DIRS-1:0][     TIME_W-1:0] dir_stamp;
+  held_t [  OOO_DIRS-1:0][   OOO_SEGS-1:0] list;
+  logic  [OOO_POOL_W-1:0]                  held_cells;
+  logic                                    cmd_free;
+  logic                                    release_room;
+
+  function automatic logic [OOO_SPAN_W-1:0] job_span(input logic [LEN_W-1:0] pay_len,
+                                                     input logic fin);
+    logic [OOO_SPAN_W-1:0] span;
+    span = OOO_SPAN_W'(pay_len) + OOO_SPAN_W'(fin);
+    return (span == '0) ? OOO_SPAN_W'(1) : span;
+  endfunction
+
+  // LOOK-UP
+  // Every job is compared with the table while no earlier job is being
+  // applied, so it sees the directions that the earlier job opened.
+  logic [OOO_DIRS-1:0] look_dir;
+  logic [OOO_DIRS-1:0] look_entry;
+  logic [    WAYS-1:0] look_ways;
+  logic [OOO_DIRS-1:0] look_free;
+  logic                look_needed;
+
+  always_comb begin
+    look_ways = '0;
+    for (int k = 0; k < OOO_DIRS; k++) begin
+      look_entry[k] = dir_valid[k] && (dir_entry[k] == job.entry);
+      look_dir[k]   = look_entry[k] && (dir_side[k] == job.dir);
+      if (dir_valid[k] && (dir_entry[k][ENTRY_W-1:2] == job.entry[ENTRY_W-1:2])) begin
+        look_ways[dir_entry[k][1:0]] = 1'b1;
+      end
+    end
+  end
+
+  always_comb begin
+    look_free = '0;
+    for (int k = OOO_DIRS - 1; k >= 0; k--) begin
+      if (!dir_valid[k]) begin
+        look_free    = '0;
+        look_free[k] = 1'b1;
+      end
+    end
+  end
+
+  assign look_needed = !job.pseudo && (job.hold || (|look_entry));
+
+  // APPLY STAGE
+  logic                s2_valid;
+  job_t                s2_job;
+  logic [OOO_DIRS-1:0] s2_dir;
+  logic [OOO_DIRS-1:0] s2_entry;
+  logic [    WAYS-1:0] s2_ways;
+  logic [OOO_DIRS-1:0] s2_free;
+  logic                s2_go;
+
+  assign job_ready = !s2_valid;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      s2_valid <= 1'b0;
+    end else if (job_take && job_valid && look_needed) begin
+      s2_valid <= 1'b1;
+    end else if (s2_go) begin
+      s2_valid <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (job_take && job_valid) begin
+      s2_job   <= job;
+      s2_dir   <= look_dir;
+      s2_entry <= look_entry;
+      s2_ways  <= look_ways;
+      s2_free  <= look_free;
+    end
+  end
+
+  // SELECTED DIRECTION
+  logic  [  OOO_DIR_W-1:0] hit_index;
+  logic                    matched;
+  logic                    blocked;
+  logic  [  OOO_DIR_W-1:0] free_index;
+  logic  [  OOO_DIR_W-1:0] s2_index;
+  held_t [   OOO_SEGS-1:0] cur_list;
+  logic  [OOO_COUNT_W-1:0] cur_count;
+  /* verilator lint_off UNUSEDSIGNAL */
+  held_t                   head;  // its span is not needed
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign matched    = |s2_dir;
+  assign hit_index  = OOO_DIR_W'(onehot_index(64'(s2_dir)));
+  assign free_index = OOO_DIR_W'(onehot_index(64'(s2_free)));
+  assign s2_index   = matched ? hit_index : free_index;
+  assign cur_list   = list[hit_index];
+  assign cur_count  = matched ? dir_count[hit_index] : '0;
+  assign head       = cur_list[0];
+
+  // A direction drained since the look-up was already being freed, so both
+  // cases drop a new segment in the same way.
+  assign blocked    = matched && (!dir_valid[hit_index] || dir_freeing[hit_index]);
+
+  // HOLD
+  held_t                  new_seg;
+  logic    [        31:0] new_stop;
+  logic    [OOO_SEGS-1:0] overlap;
+  logic    [OOO_SEGS-1:0] ahead;
+  logic    [OOO_SEGS-1:0] occupied;
+  logic                   new_way;
+  logic    [         2:0] ways_pinned;
+  logic    [OOO_POOL_W:0] pool_sum;
+  reason_e                hold_reason;
+  held_t   [OOO_SEGS-1:0] inserted;
+  held_t   [OOO_SEGS-1:0] released;
+
+  assign new_seg.seq    = s2_job.seq;
+  assign new_seg.span   = job_span(s2_job.pay_len, s2_job.flags[TCP_FIN]);
+  assign new_seg.handle = s2_job.handle;
+  assign new_seg.cells  = s2_job.cells;
+  assign new_stop       = new_seg.seq + 32'(new_seg.span);
+  assign new_way        = !s2_ways[s2_job.entry[1:0]];
+  assign ways_pinned    = 3'(s2_ways[0]) + 3'(s2_ways[1]) + 3'(s2_ways[2]) + 3'(s2_ways[3]);
+  assign pool_sum       = (OOO_POOL_W + 1)'(held_cells) + (OOO_POOL_W + 1)'(s2_job.cells);
+
+  always_comb begin
+    for (int s = 0; s < OOO_SEGS; s++) begin
+      occupied[s] = (OOO_COUNT_W'(s) < cur_count);
+      overlap[s] = occupied[s] && seq_lt(new_seg.seq, cur_list[s].seq + 32'(cur_list[s].span)) &&
+          seq_lt(cur_list[s].seq, new_stop);
+      ahead[s] = occupied[s] && seq_lt(cur_list[s].seq, new_seg.seq);
+    end
+  end
+
+  always_comb begin
+    hold_reason = RSN_NONE;
+    if (blocked) begin
+      hold_reason = RSN_OOO_TABLE;
+    end else if (|overlap) begin
+      hold_reason = RSN_OVERLAP;
+    end else if (!matched && (!(|s2_free) || (new_way && (ways_pinned >= 3'(MAX_WAYS))))) begin
+      hold_reason = RSN_OOO_TABLE;
+    end else if (cur_count == OOO_COUNT_W'(OOO_SEGS)) begin
+      hold_reason = RSN_OOO_TABLE;
+    end else if (pool_sum > (OOO_POOL_W + 1)'(OOO_POOL_CELLS)) begin
+      hold_reason = RSN_OOO_POOL;
+    end
+  end
+
+  // The list is sorted, so the segments before the new one form a prefix.
+  always_comb begin
+    for (int s = 0; s < OOO_SEGS; s++) begin
+      if (ahead[s]) begin
+        inserted[s] = cur_list[s];
+      end else if ((s == 0) || ahead[s-1]) begin
+        inserted[s] = new_seg;
+      end else begin
+        inserted[s] = cur_list[s-1];
+      end
+    end
+  end
+
+  always_comb begin
+    for (int s = 0; s < OOO_SEGS - 1; s++) begin
+      released[s] = cur_list[s+1];
+    end
+    released[OOO_SEGS-1] = cur_list[OOO_SEGS-1];
+  end
+
+  // RELEASE AND CLOSE
+  // Only a job that moved N (data or FIN in order) can reach the head; a
+  // retransmission ends at or below N, which is below every held segment.
+  logic [31:0] job_end;
+  logic        moves;
+  logic        release_head;
+  logic        closing;
+
+  assign job_end = s2_job.seq + 32'(s2_job.pay_len) + 32'(s2_job.flags[TCP_FIN]);
+  assign moves = (s2_job.pay_len != '0) || s2_job.flags[TCP_FIN];
+  assign closing = !s2_job.hold && s2_job.closes;
+  // A full release FIFO leaves the head in the table instead of stalling,
+  // because the re-entries that would empty it queue behind this job.
+  assign release_head = !s2_job.hold && !closing && matched && !blocked && moves &&
+                        (cur_count != '0) && seq_le(
+      head.seq, job_end
+  ) && release_room;
+
+  // OUTPUT NEEDS
+  logic drop_new;
+  logic insert;
+
+  assign drop_new      = s2_job.hold && (hold_reason != RSN_NONE);
+  assign insert        = s2_job.hold && (hold_reason == RSN_NONE);
+  assign s2_go         = s2_valid && (!drop_new || cmd_free) && (!insert || hold_wr_ready);
+  assign hold_wr_valid = s2_valid && insert;
+  assign hold_wr_job   = s2_job;
+  assign held_evt      = s2_go && insert;
+
+  // DRAIN
+  // Freed directions give back one segment a cycle from the head, in the
+  // cycles that the apply stage leaves the command register free.
+  logic  [ OOO_DIRS-1:0] drain_pick;
+  logic  [OOO_DIR_W-1:0] drain_index;
+  logic                  drain;
+  logic                  drain_last;
+  /* verilator lint_off UNUSEDSIGNAL */
+  held_t                 drain_seg;  // only its handle and cells are needed
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  always_comb begin
+    drain_pick = '0;
+    for (int k = OOO_DIRS - 1; k >= 0; k--) begin
+      if (dir_freeing[k]) begin
+        drain_pick    = '0;
+        drain_pick[k] = 1'b1;
+      end
+    end
+  end
+
+  assign drain_index = OOO_DIR_W'(onehot_index(64'(drain_pick)));
+  assign drain       = (|dir_freeing) && cmd_free && !(s2_valid && drop_new);
+  assign drain_last  = dir_count[drain_index] == OOO_COUNT_W'(1);
+  assign drain_seg   = list[drain_index][0];
+
+  // TIMEOUT
+  logic [OOO_DIRS-1:0] expired;
+
+  always_comb begin
+    for (int k = 0; k < OOO_DIRS; k++) begin
+      expired[k] = dir_valid[k] && !dir_freeing[k] && ((now - dir_stamp[k]) > timeout);
+    end
+  end
+
+  // TABLE UPDATE
+  logic s2_apply;
+  logic s2_alloc;
+
+  assign s2_apply = s2_go && (insert || release_head);
+  assign s2_alloc = s2_go && insert && !matched;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      dir_valid   <= '0;
+      dir_freeing <= '0;
+      dir_closed  <= '0;
+      dir_count   <= '0;
+    end else begin
+      for (int k = 0; k < OOO_DIRS; k++) begin
+        if (drain && (drain_index == OOO_DIR_W'(k))) begin
+          dir_count[k] <= dir_count[k] - OOO_COUNT_W'(1);
+          if (drain_last) begin
+            dir_valid[k]   <= 1'b0;
+            dir_freeing[k] <= 1'b0;
+          end
+        end else if (s2_apply && (s2_index == OOO_DIR_W'(k))) begin
+          if (s2_alloc) begin
+            dir_valid[k]   <= 1'b1;
+            dir_freeing[k] <= 1'b0;
+            dir_closed[k]  <= 1'b0;
+            dir_count[k]   <= OOO_COUNT_W'(1);
+          end else if (insert) begin
+            dir_count[k] <= dir_count[k] + OOO_COUNT_W'(1);
+          end else begin
+            dir_count[k] <= dir_count[k] - OOO_COUNT_W'(1);
+            if (dir_count[k] == OOO_COUNT_W'(1)) begin
+              dir_valid[k] <= 1'b0;
+            end else if (expired[k]) begin
+              dir_freeing[k] <= 1'b1;
+            end
+          end
+        end else if (s2_go && closing && s2_entry[k] && dir_valid[k] && !dir_freeing[k]) begin
+          dir_freeing[k] <= 1'b1;
+          dir_closed[k]  <= 1'b1;
+        end else if (expired[k]) begin
+          dir_freeing[k] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int k = 0; k < OOO_DIRS; k++) begin
+      if (drain && (drain_index == OOO_DIR_W'(k))) begin
+        for (int s = 0; s < OOO_SEGS - 1; s++) begin
+          list[k][s] <= list[k][s+1];
+        end
+      end else if (s2_apply && (s2_index == OOO_DIR_W'(k))) begin
+        list[k] <= insert ? inserted : released;
+        if (s2_alloc || release_head) begin
+          dir_stamp[k] <= now;
+        end
+        if (s2_alloc) begin
+          dir_entry[k] <= s2_job.entry;
+          dir_side[k]  <= s2_job.dir;
+        end
+      end
+    end
+  end
+
+  // POOL
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      held_cells <= '0;
+    end else begin
+      held_cells <= held_cells + ((s2_go && insert) ? OOO_POOL_W'(s2_job.cells) : '0) -
+                    ((s2_go && release_head) ? OOO_POOL_W'(head.cells) : '0) -
+                    (drain ? OOO_POOL_W'(drain_seg.cells) : '0);
+    end
+  end
+
+  // FREE AND DROP COMMANDS
+  logic       cmd_valid_q;
+  frame_cmd_t cmd_q;
+
+  assign cmd_free = !cmd_valid_q || disp_cmd.ready;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      cmd_valid_q <= 1'b0;
+    end else if (cmd_free) begin
+      cmd_valid_q <= (s2_go && drop_new) || drain;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (cmd_free) begin
+      cmd_q        <= '0;
+      cmd_q.pinned <= 1'b1;
+      if (s2_valid && drop_new) begin
+        cmd_q.handle    <= s2_job.handle;
+        cmd_q.frame_len <= s2_job.frame_len;
+        cmd_q.cells     <= s2_job.cells;
+        cmd_q.port      <= s2_job.port;
+        cmd_q.reason    <= hold_reason;
+        cmd_q.entry     <= s2_job.entry;
+      end else begin
+        cmd_q.handle <= drain_seg.handle;
+        cmd_q.cells  <= drain_seg.cells;
+        cmd_q.reason <= dir_closed[drain_index] ? RSN_CLOSED : RSN_OOO_TABLE;
+        cmd_q.entry  <= dir_entry[drain_index];
+      end
+    end
+  end
+
+  assign disp_cmd.valid = cmd_valid_q;
+  assign disp_cmd.data  = cmd_q;
+
+  // RE-ENTRY
+  // Released heads wait here for their job to be read back from the packet
+  // table, one read at a time.
+  logic                               release_out_valid;
+  logic [                 CELL_W-1:0] release_out;
+  logic                               reading;
+  logic                               reentry_valid_q;
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [$clog2(RELEASE_DEPTH+1)-1:0] release_count;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  ndp_fifo #(
+      .WIDTH(CELL_W),
+      .DEPTH(RELEASE_DEPTH)
+  ) u_release_fifo (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (s2_go && release_head),
+      .in_ready (release_room),
+      .in_data  (head.handle),
+      .out_valid(release_out_valid),
+      .out_ready(rd_grant),
+      .out_data (release_out),
+      .count    (release_count)
+  );
+
+  assign rd_valid  = release_out_valid && !reading && !reentry_valid_q;
+  assign rd_handle = release_out;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      reading         <= 1'b0;
+      reentry_valid_q <= 1'b0;
+    end else begin
+      if (rd_grant) begin
+        reading <= 1'b1;
+      end else if (rd_rsp_valid) begin
+        reading <= 1'b0;
+      end
+      if (rd_rsp_valid) begin
+        reentry_valid_q <= 1'b1;
+      end else if (reentry.ready) begin
+        reentry_valid_q <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (rd_rsp_valid) begin
+      reentry.data <= rd_rsp_job;
+    end
+  end
+
+  assign reentry.valid = reentry_valid_q;
+
+endmodule
