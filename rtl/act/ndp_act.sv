@@ -33,10 +33,11 @@ module ndp_act
     output logic                     rst_sent_evt
 );
 
-  localparam int SOURCES = 3;
+  localparam int SOURCES = 4;
   localparam int SRC_VERDICT = 0;
   localparam int SRC_TCP = 1;
   localparam int SRC_PARSE = 2;
+  localparam int SRC_DISP = 3;
   localparam int PIN_DEPTH = 4;
   localparam int DROP_DEPTH = 4;
   localparam int HDR_DEPTH = 4;
@@ -91,9 +92,11 @@ module ndp_act
   /* verilator lint_on UNUSEDSIGNAL */
   frame_cmd_t                     parse_in;
   frame_cmd_t                     tcp_in;
+  frame_cmd_t                     disp_in;
   item_t                          verdict_item;
   item_t                          parse_item;
   item_t                          tcp_item;
+  item_t                          disp_item;
 
   logic       [      SOURCES-1:0] source_req;
   logic       [      SOURCES-1:0] source_grant;
@@ -178,6 +181,7 @@ module ndp_act
   assign verdict_in = verdict.data;
   assign parse_in   = parse_cmd.data;
   assign tcp_in     = tcp_cmd.data;
+  assign disp_in    = disp_cmd.data;
 
   always_comb begin
     verdict_item = '0;
@@ -226,11 +230,13 @@ module ndp_act
 
   assign parse_item              = cmd_item(parse_in);
   assign tcp_item                = cmd_item(tcp_in);
+  assign disp_item               = cmd_item(disp_in);
 
   // SOURCE ARBITRATION
   assign source_req[SRC_VERDICT] = verdict.valid;
   assign source_req[SRC_TCP]     = tcp_cmd.valid;
   assign source_req[SRC_PARSE]   = parse_cmd.valid;
+  assign source_req[SRC_DISP]    = disp_cmd.valid;
 
   ndp_rr_arb #(
       .N(SOURCES)
@@ -245,12 +251,14 @@ module ndp_act
   assign verdict.ready   = pick_ready && source_grant[SRC_VERDICT];
   assign tcp_cmd.ready   = pick_ready && source_grant[SRC_TCP];
   assign parse_cmd.ready = pick_ready && source_grant[SRC_PARSE];
+  assign disp_cmd.ready  = pick_ready && source_grant[SRC_DISP];
   assign source_take     = pick_ready && (|source_req);
 
   always_comb begin
     case (1'b1)
       source_grant[SRC_VERDICT]: source_item = verdict_item;
       source_grant[SRC_TCP]:     source_item = tcp_item;
+      source_grant[SRC_DISP]:    source_item = disp_item;
       default:                   source_item = parse_item;
     endcase
   end
@@ -591,8 +599,7 @@ module ndp_act
     end
   end
 
-  // DISPATCHER DROPS AND RST GENERATION (not built)
-  assign disp_cmd.ready = 1'b0;
-  assign rst_sent_evt   = 1'b0;
+  // RST GENERATION (not built)
+  assign rst_sent_evt = 1'b0;
 
 endmodule
