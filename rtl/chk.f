@@ -2,7 +2,9 @@ rtl/chk/ndp_act_chk.sv
 rtl/chk/ndp_chk_hs.sv
 rtl/chk/ndp_common_chk.sv
 rtl/chk/ndp_disp_chk.sv
+rtl/chk/ndp_disp_ooo_chk.sv
 rtl/chk/ndp_flow_chk.sv
+rtl/chk/ndp_flow_reentry_chk.sv
 rtl/chk/ndp_parse_chk.sv
 rtl/chk/ndp_pbuf_chk.sv
 rtl/chk/ndp_regs_chk.sv

@@ -92,6 +92,26 @@ bind ndp_top ndp_chk_hs #(
 );
 
 bind ndp_top ndp_chk_hs #(
+  .WIDTH($bits(ndp_pkg::job_t))
+) u_chk_reentry (
+  .clk  (clk),
+  .rst_n(rst_n),
+  .valid(reentry.valid),
+  .ready(reentry.ready),
+  .data (reentry.data)
+);
+
+bind ndp_top ndp_chk_hs #(
+  .WIDTH($bits(ndp_pkg::frame_cmd_t))
+) u_chk_disp_cmd (
+  .clk  (clk),
+  .rst_n(rst_n),
+  .valid(disp_cmd.valid),
+  .ready(disp_cmd.ready),
+  .data (disp_cmd.data)
+);
+
+bind ndp_top ndp_chk_hs #(
   .WIDTH(ndp_pkg::CELL_W)
 ) u_chk_free (
   .clk  (clk),

@@ -281,6 +281,7 @@ module ndp_top
     .clk     (clk),
     .rst_n   (rst_n),
     .cfg     (cfg),
+    .now     (now),
     .job     (job),
     .ptab    (ptab),
     .sctx    (sctx),
