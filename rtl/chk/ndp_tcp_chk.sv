@@ -56,8 +56,11 @@ module ndp_tcp_chk
   // ONE OUTPUT PER LOOKUP
   a_one_output :
   assert property (@(posedge clk) disable iff (!rst_n)
-    s3_go |-> (32'(rule_job_valid) + 32'(rule_cmd_valid) ==
-               32'(s3_status != LK_RESET_CMD)));
+    s3_go |-> (32'(rule_job_valid) + 32'(rule_cmd_valid) == 32'd1));
+
+  a_reset_marker :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    s3_go && (s3_status == LK_RESET_CMD) |-> rule_job_valid && rule_job.hold && rule_job.closes);
 
   a_write_tracked :
   assert property (@(posedge clk) disable iff (!rst_n) s3_go && rule_wr_valid |-> tracked(
@@ -112,7 +115,7 @@ module ndp_tcp_chk
   // cells, and a released one is never held again.
   a_hold_no_write :
   assert property (@(posedge clk) disable iff (!rst_n)
-    s3_go && rule_job_valid && rule_job.hold |-> !rule_wr_valid);
+    s3_go && rule_job_valid && rule_job.hold && (s3_status != LK_RESET_CMD) |-> !rule_wr_valid);
 
   a_hold_once :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -120,8 +123,8 @@ module ndp_tcp_chk
 
   a_hold_fields :
   assert property (@(posedge clk) disable iff (!rst_n)
-    job_valid && job_data.hold |->
-    !job_data.closes && !job_data.rec_write && !job_data.fresh &&
+    job_valid && job_data.hold && !job_data.closes |->
+    !job_data.rec_write && !job_data.fresh &&
     ((job_data.pay_len != '0) || job_data.flags[TCP_FIN] || job_data.flags[TCP_RST]) &&
     !job_data.flags[TCP_SYN]);
 

@@ -211,25 +211,26 @@ module ndp_disp_ooo
   // retransmission ends at or below N, which is below every held segment.
   logic [31:0] job_end;
   logic        moves;
+  logic        reached;
   logic        release_head;
   logic        closing;
 
   assign job_end = s2_job.seq + 32'(s2_job.pay_len) + 32'(s2_job.flags[TCP_FIN]);
   assign moves = (s2_job.pay_len != '0) || s2_job.flags[TCP_FIN];
-  assign closing = !s2_job.hold && s2_job.closes;
+  assign reached = (cur_count != '0) && seq_le(head.seq, job_end);
+  assign closing = s2_job.closes;
+
   // A full release FIFO leaves the head in the table instead of stalling,
   // because the re-entries that would empty it queue behind this job.
-  assign release_head = !s2_job.hold && !closing && matched && !blocked && moves &&
-                        (cur_count != '0) && seq_le(
-      head.seq, job_end
-  ) && release_room;
+  assign release_head = !s2_job.hold && !closing && matched && !blocked && moves && reached &&
+                        release_room;
 
   // OUTPUT NEEDS
   logic drop_new;
   logic insert;
 
-  assign drop_new      = s2_job.hold && (hold_reason != RSN_NONE);
-  assign insert        = s2_job.hold && (hold_reason == RSN_NONE);
+  assign drop_new      = s2_job.hold && !closing && (hold_reason != RSN_NONE);
+  assign insert        = s2_job.hold && !closing && (hold_reason == RSN_NONE);
   assign s2_go         = s2_valid && (!drop_new || cmd_free) && (!insert || hold_wr_ready);
   assign hold_wr_valid = s2_valid && insert;
   assign hold_wr_job   = s2_job;

@@ -327,11 +327,18 @@ module ndp_tcp_rules
       job.kind    = SK_RESTART;
       job.restart = 1'b1;
     end else begin
-      job.entry     = op.entry;
-      job.dir       = d;
-      job.counted   = (seg_class != CL_HOLD);
-      job.hold      = (seg_class == CL_HOLD);
-      job.closes    = (state_next == FS_CLOSED) && (op.state_before != FS_CLOSED);
+      job.entry   = op.entry;
+      job.dir     = d;
+      job.counted = (seg_class != CL_HOLD);
+      job.hold    = (seg_class == CL_HOLD);
+      job.closes  = (state_next == FS_CLOSED) && (op.state_before != FS_CLOSED);
+      // A reset command carries no packet. Its job, with hold and closes
+      // both set, only frees the held segments of the entry.
+      if (op.status == LK_RESET_CMD) begin
+        job.counted = 1'b0;
+        job.hold    = 1'b1;
+        job.closes  = 1'b1;
+      end
       job.kind      = kind;
       job.fresh     = own.scan_reset && !repeated;
       job.rec_write = takes_record;
@@ -395,7 +402,8 @@ module ndp_tcp_rules
         job_valid = 1'b1;
       end
       LK_RESET_CMD: begin
-        wr_valid = 1'b1;
+        job_valid = 1'b1;
+        wr_valid  = 1'b1;
       end
       default: begin
         job_valid = tracked && (accepted || (seg_class == CL_HOLD));
