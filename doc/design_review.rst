@@ -26,9 +26,13 @@ known issues, and the test is in the test plan.
      - critical
      - A held segment keeps its pin from lookup through hold, re-entry and
        verdict.
-     - ``a_pin_underflow`` in the ndp_flow checker, the flow-pipeline
-       Murphi model (holds kept through re-entry), unit test
-       ``test_park_full_held``; held segments not built yet (test plan).
+     - ``a_reentry_pinned`` (a re-entry finds its entry valid and pinned)
+       and ``a_pin_underflow`` in the ndp_flow checkers, ``a_cmd_pin`` and
+       ``a_reentry_held`` in the out-of-order table checker, the
+       flow-pipeline Murphi model (holds kept through re-entry), unit test
+       ``test_park_full_held``, ``test_flow.SignatureMiddleLastTest`` and
+       ``test_hold.FullTableTest``. The miss storm against held segments has
+       no test yet (test plan).
    * - R2
      - Records kept the newest four segments, so with ten in flight and the
        first lost, its fast retransmit had no record and the flow stalled.
@@ -55,7 +59,8 @@ known issues, and the test is in the test plan.
      - major
      - Data, FIN and RST segments inside the window beyond N are held,
        zero-length FIN and RST included.
-     - Rule 2 of the TCP classes; out-of-order table not built yet.
+     - ``test_hold.RstAfterHeldGapTest`` (the gap filled at once and 3,000
+       cycles later).
    * - R5
      - A flow's last packet released its pin at its verdict, but its cells
        left the entry's count only at egress. The entry was refilled in
@@ -164,9 +169,10 @@ known issues, and the test is in the test plan.
        mapping to it take all MSHRs, misses park, the store fills and hits
        stall.
      - major
-     - To be settled with the out-of-order table: held segments may pin at
-       most three ways of a set.
-     - Not built yet (held segments).
+     - Held segments may pin at most three ways of a set. A segment that
+       would pin the fourth is dropped with ``OOO_TABLE``.
+     - ``test_hold.ThreeWaysTest``, ``a_three_ways`` in the out-of-order
+       table checker.
    * - P3
      - A reconnect on a cached, reset flow inherited the reset bit and the
        old DFA state.
@@ -233,8 +239,9 @@ write-back race with two-beat bucket reads held.
      - Held segments of a flow closed by an RST keep their pins until the
        hold timeout, so a reconnect on the same tuple is refused.
      - minor
-     - A flow's held segments are freed when it closes.
-     - Not built yet (held segments).
+     - A flow's held segments are freed when it closes, by the TCP rules or
+       by a reset rule.
+     - ``test_hold.CloseFreesHeldTest``.
    * - C5
      - The reverse direction's first job after a new connection cleared the
        reset bit while older packets of that direction were still queued.

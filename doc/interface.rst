@@ -571,9 +571,8 @@ flow state. The rules apply in this order.
    * A pure ACK (no data, no FIN) with seq != N[d]: forwarded with no
      sequence change when seq is not beyond W[d] (or W[d] is not valid), else
      ``OUT_WINDOW``. Pure ACKs are never held.
-   * N[d] < seq and end within W[d]: out of order, to be held until the gap
-     fills. The out-of-order table is not built yet, so these are dropped
-     with ``OOO_TABLE``.
+   * N[d] < seq with data or FIN, and end within W[d] (or W[d] not valid):
+     out of order, held until the gap fills (see Held segments).
    * seq < N[d] with data: a verifiable retransmission when it starts at a
      record's start, covers back-to-back records and ends at a record's end
      no later than N[d]. It is rescanned (see Scanning) and changes no TCP
@@ -592,6 +591,101 @@ flow state. The rules apply in this order.
 
 Zero-payload segments that are forwarded still pass through their
 direction's queue, so they keep their order with the data.
+
+Held segments
+-------------
+
+A segment that rule 2 or rule 6 finds out of order is held in the
+out-of-order table of ndp_disp until the gap before it fills. These are data
+and FIN segments with N[d] < seq whose end is within W[d], zero-length FIN
+segments included, and RSTs with N[d] < seq <= W[d]. Pure ACKs are never
+held. A held segment changes no flow state: its ACK, window, FIN and RST take
+effect only when it is accepted after its release. It keeps the pin it took
+at its lookup through the hold, its re-entry and its verdict. Its cells are
+not in the entry's cell count while it is held, so the per-flow cap is
+checked when it is accepted after its release, and its cells then join the
+count and leave it together with the pin.
+
+The table holds up to 64 flow directions (small build: 16) with up to 8
+segments each, in registers. A direction is named by its cache entry and
+direction bit, which identify one flow while its held segments pin the
+entry. Each direction's segments are kept sorted by sequence. The span of a
+held segment is [seq, seq + len + FIN), or [seq, seq + 1) for an RST
+without data.
+
+Taking a segment in
+~~~~~~~~~~~~~~~~~~~
+
+A segment to be held is checked in this order, and the first condition that
+applies drops it:
+
+.. list-table::
+   :header-rows: 1
+
+   * - condition
+     - reason
+   * - its direction is being freed (by a close or a timeout)
+     - ``OOO_TABLE``
+   * - its span overlaps the span of a segment held for its direction
+     - ``OVERLAP``
+   * - its direction holds nothing and all directions of the table are in use
+     - ``OOO_TABLE``
+   * - neither direction of its cache entry holds anything, and held
+       segments already pin three ways of its cache set (review case P2)
+     - ``OOO_TABLE``
+   * - its direction holds 8 segments
+     - ``OOO_TABLE``
+   * - the cells of all held segments plus its own would pass the pool cap
+       (512 cells, small build 128)
+     - ``OOO_POOL``
+
+Otherwise it is taken in and counted by counter 57. A dropped segment
+releases its pin with no cells. ``OVERLAP`` follows ``CLASS_HOST`` bit 15,
+the other two are always dropped. The overlap rule keeps one version of
+every byte for the receiver: the first one held.
+
+Release
+~~~~~~~
+
+A job of a direction that moved N (an accepted in-order segment with data or
+FIN, a released one included) releases the head of that direction's list
+when the head's seq is at or before the job's end (seq + len + FIN). One head
+is released per job. The head re-enters ndp_tcp through ndp_flow, by cache
+entry and without a new pin, and is classed again by the TCP classes against
+the context as written by every segment accepted before it:
+
+* In order: accepted like any in-order segment, queued behind the segment
+  that released it, and it releases the next head in turn. An RST at the
+  end of the gap is honoured here and closes the flow.
+* Still beyond N (not possible while the sender's data is consistent):
+  dropped with ``OOO_TABLE``. A segment is never held twice.
+* Below N, because a later copy of the data was accepted first: a verifiable
+  retransmission or ``OVERLAP``, by the usual rules.
+* A flow closed meanwhile: ``CLOSED``, or ``RESET_FLOW`` when a rule reset
+  the flow and the released segment was accepted before the reset-flow
+  command reached ndp_tcp.
+
+A released segment that is dropped releases nothing, so the segments behind
+it stay held until a later job of the direction reaches the new head. Up to
+eight released heads wait to be read back from the packet table; a head that
+a job would release beyond that stays held until the next such job.
+
+Close and timeout
+~~~~~~~~~~~~~~~~~
+
+* A segment whose acceptance closes the flow (an honoured RST, or the ACK of
+  the second FIN) frees the held segments of both directions of its flow
+  with reason ``CLOSED`` (review case C4). A reset rule does the same when
+  its reset-flow command reaches ndp_tcp, so every segment held before that
+  is freed.
+* Each direction keeps the time tick at which its first segment was taken
+  in, renewed at every release from it. When ``now`` minus that tick,
+  modulo 2^16, is greater than ``TIMEOUT_HOLD``, every segment of the
+  direction is freed with ``OOO_TABLE``. The reset value 16'hFFFF never
+  expires.
+
+Freed segments leave one a cycle, release their pins with no cells and
+return their buffer cells. They are counted as drops of their reason.
 
 Scanning
 --------
@@ -877,8 +971,8 @@ done.
    * - 0x064
      - ``TIMEOUT_HOLD``
      - RW
-     - [15:0] ticks a segment may stay in the out-of-order table, reset
-       16'hFFFF
+     - [15:0] ticks a held direction may wait for a release (see Held
+       segments), reset 16'hFFFF
    * - 0x068
      - ``SWEEP_INTERVAL``
      - RW
@@ -913,7 +1007,21 @@ Ordering and collisions
 
 * Per flow direction, forwarded frames leave in the order in which ndp_tcp
   accepted them. Frames of different flows, host frames and bypass frames
-  have no order against each other.
+  have no order against each other. A held segment is accepted after its
+  release, so it leaves behind the segment that released it and held
+  segments leave in sequence order.
+* A segment and the gap filler of its direction: the gap filler's TCP write
+  reaches ndp_tcp's context before the released segment is classed, because
+  the release follows the gap filler's job and the re-entry goes through the
+  same lookup and TCP pipeline.
+* A released segment and segments of its flow that reach ndp_tcp after its
+  gap filler: their order in ndp_tcp is free, and each is classed against
+  the context as it stands at that point. A later segment beyond N is held
+  behind it, but a later one at N (a copy of the released data, or an exact
+  RST) may be classed first, and the released segment is then a
+  retransmission, ``OVERLAP`` or ``CLOSED``. The model classes the released
+  segment first, so tests that depend on this order leave the block idle
+  after a gap filler.
 * Packets of one flow keep their order through a miss: packets of an
   uncached flow wait behind its bucket's miss and replay in arrival order
   ahead of any newer packet of the flow.
@@ -973,6 +1081,14 @@ per packet to each per-entry array are:
      - 1 enqueue, 1 dequeue, one operation a cycle through a bypassed
        pipeline
      - one-read-one-write, eight directions a word
+   * - out-of-order table
+     - 1 look-up of every job, and one update in the next cycle for a job
+       that is held, releases a head or closes its flow; the next job waits
+       for that cycle, so such jobs take at most one every two cycles
+     - registers
+   * - packet table, held segments
+     - 1 job write when held, 1 job read at release
+     - through the dispatcher's packet-table port
 
 Rules for parts not built yet
 -----------------------------
@@ -980,11 +1096,6 @@ Rules for parts not built yet
 These rules are settled so that the parts listed in the known issues are
 built to them.
 
-* Held segments. A data, FIN or RST segment with N < seq inside the window
-  is held in the out-of-order table with its pin. Held segments may pin at
-  most three ways of a cache set; a segment that would pin the fourth is
-  dropped with ``OOO_TABLE``. When a flow closes, its held segments are freed
-  and their pins released.
 * RSTs. A reset verdict copies, when it is decided, each direction's end of
   the last forwarded segment (with its valid bit), the offending segment's
   sequence and ACK and the return port into the reset request, so a refill

@@ -7,9 +7,6 @@ listed with the rule the specification already gives for them.
 Features not built yet
 ----------------------
 
-* Out-of-order segments are not held. A segment beyond N inside the window
-  is dropped with ``OOO_TABLE``, because the out-of-order table of ndp_disp is
-  not built.
 * RST generation is not built. A reset rule drops the packet, closes the flow
   and drops later packets of both directions, but no RST leaves.
 * The aging sweep is not built. The timeout registers exist but no idle flow
@@ -19,9 +16,6 @@ Features not built yet
 * The table swap under traffic is not built. An image load must be issued
   while no traffic flows; the loader stages 256 rows, not the 640 that the
   review of the two-beat buckets asks for.
-* Held segments pinning at most three ways of a set (review case P2) and the
-  freeing of a closed flow's held segments (C4) wait for the out-of-order
-  table.
 * RRESP and BRESP errors on the flow table's reads and writes are ignored.
 * The 50 Gb/s and 10 Gb/s IMIX targets over 200,000 cycles (with 32
   backlogged flows and the per-engine load and queue depth of review case
@@ -38,8 +32,6 @@ Verification gaps
   a top-level build per mutant and have not been run.
 * Mutant M28 is waived: its extra loop turn writes an index that the array
   does not have, which simulation and synthesis both discard.
-* ``test_flow.SignatureMiddleLastTest`` fails in both builds because the
-  out-of-order table is not built (listed in ``dv/tests/known_failures.txt``).
 * The model does not predict the hit and miss counters, and random traffic
   avoids reset rules and reconnections, whose outcome depends on timing
   across directions (both have directed tests).
@@ -61,6 +53,13 @@ Timing
 
 Limits of the specification
 ---------------------------
+
+* One held head is released per in-order job. When a released segment is
+  dropped on re-entry (for example as ``OVERLAP``), the segments behind it
+  wait for the next in-order job of their direction or for the hold timeout.
+* The hold timeout runs per direction from its last release, so a segment
+  deep in a list that keeps moving can stay held longer than
+  ``TIMEOUT_HOLD`` ticks.
 
 * Order is not kept across the moment an untracked (fail-open) flow becomes
   tracked.

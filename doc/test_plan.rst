@@ -32,7 +32,7 @@ Top-level tests
    * - ``test_flow.SignatureThreeSegmentsTest``
      - a signature split over three in-order segments
    * - ``test_flow.SignatureMiddleLastTest``
-     - the same with the middle segment last (needs the out-of-order table)
+     - the same with the middle segment last, held until the gap fills
    * - ``test_flow.PaddingAndTotalLengthTest``
      - padding after the IP total length, and a total length past the frame
    * - ``test_flow.JumboSegmentTest``
@@ -93,6 +93,19 @@ Top-level tests
    * - ``test_retrans.RandomRetransTest``
      - random resends over four flows, some altered or running past N, with
        partial ACKs that free record slots out of sequence order
+   * - ``test_hold.RstAfterHeldGapTest``
+     - D1 late, D2 held, then an RST at the end of D2, with D1 sent at once
+       and 3,000 cycles later: the RST is honoured after D2 (R4)
+   * - ``test_hold.FullTableTest``
+     - eight held segments taken out of order and released in sequence, a
+       ninth dropped with ``OOO_TABLE`` and an overlapping one with
+       ``OVERLAP``, the held counter
+   * - ``test_hold.CloseFreesHeldTest``
+     - an RST of the other end closes the flow, its held segments are freed
+       as ``CLOSED`` and the tuple reconnects (C4)
+   * - ``test_hold.ThreeWaysTest``
+     - four flows of one set with held segments: the fourth would pin the
+       last way and is dropped (P2)
    * - ``test_traffic.RandomMixedTest``, ``RandomV6Test``
      - random traffic of many flows, IPv4 and IPv6, against the model and
        Python's re on the streams rebuilt from egress
@@ -135,13 +148,13 @@ Unit tests
 Planned tests
 -------------
 
-These cases need parts that are not built yet (see the known issues). Each
-is written against the rule already in the specification.
+These cases have no test yet. Some of them need parts that are not built
+yet (see the known issues), and each is written against the rule already in
+the specification.
 
-* Held segments under a miss storm in their set (R1), a set fully pinned by
-  held segments with at most three ways pinned (L4, P2), D1 late, D2 held,
-  then an RST at the end of D2 at several delays (R4), a closed flow's held
-  segments freed (C4).
+* Held segments under a miss storm in their set (R1), and the hit path past
+  a set whose three unpinned ways are taken (L4); the hold timeout and the
+  pool cap.
 * A reset rule hit while the reverse direction has queued segments, both
   RSTs checked by tshark (R3); the RST after a retransmission and after a
   refill (P4, C2, C3).

@@ -41,6 +41,9 @@ the host only after its verdict. Alerts leave on a 128-bit stream.
   honoured only at N, SYNs on established and closed flows, four
   retransmission records per direction retired by ACKs, and the 64 KB
   per-flow cap.
+- Out-of-order data, FIN and RST segments are held in the dispatcher's
+  out-of-order table, sorted per flow direction with their pins, and
+  re-enter the TCP stage in sequence order once the gap fills.
 - Retransmissions never bypass the scanner: a retransmission of recorded
   segments is rescanned from its first record's checkpoint, with the CRC-32C
   and the DFA state compared at every record boundary, and any other overlap
@@ -59,8 +62,8 @@ the host only after its verdict. Alerts leave on a 128-bit stream.
   loader, which reads a DFA image over AXI4 and writes every table copy at
   once.
 
-Not built yet: holding out-of-order segments, RST generation, the aging
-sweep and the table swap under traffic (`doc/known_issues.rst`).
+Not built yet: RST generation, the aging sweep and the table swap under
+traffic (`doc/known_issues.rst`).
 
 ## Measured results
 
