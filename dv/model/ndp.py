@@ -3,7 +3,7 @@ from dataclasses import dataclass, field
 from . import frames
 from .frames import (TCP_ACK, TCP_FIN, TCP_RST, TCP_SYN, RSN_NONE, RSN_MIDSTREAM,
                      RSN_TABLE_FULL, RSN_SYN_EST, RSN_RST_INEXACT, RSN_OUT_WINDOW,
-                     RSN_OVERLAP, RSN_CLOSED, RSN_OOO_TABLE, RSN_RULE,
+                     RSN_OVERLAP, RSN_CLOSED, RSN_OOO_TABLE, RSN_OOO_POOL, RSN_RULE,
                      RSN_BLOCKED, RSN_RESET_FLOW)
 from .layout import FS_SYN_ONLY, FS_ESTABLISHED, FS_CLOSED
 
@@ -71,6 +71,8 @@ class Config:
     start_state: int = 0
     quantum: int = 2048
     cache_sets: int = 1024
+    ooo_dirs: int = 64          # out-of-order table directions
+    ooo_pool: int = 512         # out-of-order pool cap in cells
 
     def host(self, reason):
         if reason in ALWAYS_DROP:
@@ -131,6 +133,15 @@ class Flow:
     @property
     def flow_id(self):
         return self.bucket * 4 + self.way
+
+
+@dataclass
+class Held:
+    seq: int
+    span: int                 # length with FIN, at least 1
+    seg: object
+    cells: int
+    outcome: object           # returned as "held", filled in at release
 
 
 # OUTCOMES
@@ -204,7 +215,14 @@ class Model:
         self.cache = {}             # set -> cached flows, least recently used first
         self.counters = [0] * COUNTERS
         self.clock = 0
-        self.ooo_table = False
+        self.ooo_table = True
+        self.held = {}              # (flow key, dir) -> [Held] in sequence order
+        self.held_cells = 0
+        self.held_count = 0
+        self.released = []          # held outcomes decided since the last take_released
+        self._triggers = []         # (flow, dir, end) of in-order jobs with data or FIN
+        self._reentry = False
+        self._cells = 0
         self.epochs = 0
         self.taken_over = []        # (lost flow, key of the new flow)
 
@@ -225,6 +243,8 @@ class Model:
         self.config.start_state = 0
         self.dfa = None
         self.cache.clear()
+        self.held.clear()
+        self.held_cells = 0
 
     def bucket_of(self, key):
         value = toeplitz(self.config.hash_key, key_bytes(key))
@@ -241,10 +261,19 @@ class Model:
         elif decoded.reason != RSN_NONE:
             outcome = self._class(decoded.reason, port)
         else:
+            self._cells = (len(frame) + 255) // 256
             outcome = self._segment(decoded.segment)
         outcome.segment = outcome.segment or decoded.segment
-        self._count(outcome)
+        if outcome.action == "held":
+            self.held_count += 1
+        else:
+            self._count(outcome)
+        self._release()
         return outcome
+
+    def take_released(self):
+        released, self.released = self.released, []
+        return released
 
     def _class(self, reason, port):
         if self.config.host(reason):
@@ -269,7 +298,7 @@ class Model:
         flow = self.flows.get(seg.key)
         if flow is not None:
             self._touch(flow)
-            return self._tcp(seg, flow, "hit")
+            return self._tcp_closing(seg, flow, "hit")
         self.counters[CNT_MISS] += 1
         bucket = self.bucket_of(seg.key)
         ways = self.buckets.setdefault(bucket, [None] * 4)
@@ -292,9 +321,9 @@ class Model:
         self.flows[seg.key] = flow
         self._install(flow)
         if syn:
-            return self._tcp(seg, flow, "new")
+            return self._tcp_closing(seg, flow, "new")
         flow.scan[0].restarted = flow.scan[1].restarted = True
-        return self._tcp(seg, flow, "pickup")
+        return self._tcp_closing(seg, flow, "pickup")
 
     def _allocate(self, ways):
         # only a SYN-only way held in DRAM alone can be taken over, the oldest first
@@ -379,7 +408,7 @@ class Model:
                 flow.state = FS_CLOSED
                 return self._job(seg, flow, "empty", job_seq)
             if td.syn_seen and seq_lt(td.nxt, seq) and seq_le(seq, td.wre):
-                return self._reject(seg, RSN_OOO_TABLE, flow)
+                return self._hold(seg, flow)
             return self._reject(seg, RSN_RST_INEXACT, flow)
 
         # rule 3, SYN
@@ -435,6 +464,8 @@ class Model:
             td.fin_seen |= fin
             slot = self._take_record(td, seq, length)
             self._ack(seg, flow)
+            if length or fin:
+                self._triggers.append((flow, d, td.nxt))
             return self._job(seg, flow, "inorder" if length else "empty", job_seq, slot)
         if length == 0 and not fin:
             if seq_le(seq, td.wre) or not td.ack_seen:
@@ -444,13 +475,83 @@ class Model:
         if length == 0 and fin and td.fin_seen and ((seq + 1) & MASK32) == td.nxt:
             return self._job(seg, flow, "empty", job_seq)
         if seq_lt(td.nxt, seq) and (not td.ack_seen or seq_le(end, td.wre)):
-            return self._reject(seg, RSN_OOO_TABLE, flow)
+            return self._hold(seg, flow)
         if seq_lt(seq, td.nxt):
             covered = self._covered(td, seq, length)
             if covered is None:
                 return self._reject(seg, RSN_OVERLAP, flow)
             return self._job(seg, flow, "retrans", job_seq, covered=covered)
         return self._reject(seg, RSN_OUT_WINDOW, flow)
+
+    # HELD SEGMENTS
+
+    def _tcp_closing(self, seg, flow, status):
+        state = flow.state
+        outcome = self._tcp(seg, flow, status)
+        # a close, by the TCP rules or a reset rule, frees the flow's held segments
+        if state != FS_CLOSED and flow.state == FS_CLOSED:
+            self._free_held(flow)
+        return outcome
+
+    def _hold(self, seg, flow):
+        if not self.ooo_table or self._reentry:
+            return self._reject(seg, RSN_OOO_TABLE, flow)
+        d = seg.dir
+        held = self.held.get((flow.key, d), [])
+        span = max(seg.pay_len + (1 if seg.has(TCP_FIN) else 0), 1)
+        for other in held:
+            if seq_lt(seg.seq, (other.seq + other.span) & MASK32) and \
+                    seq_lt(other.seq, (seg.seq + span) & MASK32):
+                return self._reject(seg, RSN_OVERLAP, flow)
+        if not held:
+            cache_set = flow.bucket % self.config.cache_sets
+            pinning = {key for key, _ in self.held
+                       if key in self.flows
+                       and self.flows[key].bucket % self.config.cache_sets == cache_set}
+            if len(self.held) >= self.config.ooo_dirs:
+                return self._reject(seg, RSN_OOO_TABLE, flow)
+            if flow.key not in pinning and len(pinning) >= 3:
+                return self._reject(seg, RSN_OOO_TABLE, flow)
+        elif len(held) >= 8:
+            return self._reject(seg, RSN_OOO_TABLE, flow)
+        if self.held_cells + self._cells > self.config.ooo_pool:
+            return self._reject(seg, RSN_OOO_POOL, flow)
+        outcome = Outcome("held", RSN_NONE, seg.port, flow=flow, direction=(seg.key, d),
+                          tracked=True)
+        base = flow.tcp[d].nxt
+        held.append(Held(seq=seg.seq, span=span, seg=seg, cells=self._cells, outcome=outcome))
+        held.sort(key=lambda entry: (entry.seq - base) & MASK32)
+        self.held[(flow.key, d)] = held
+        self.held_cells += self._cells
+        return outcome
+
+    def _settle(self, entry, outcome):
+        outcome.segment = outcome.segment or entry.seg
+        self._count(outcome)
+        entry.outcome.__dict__.update(outcome.__dict__)
+        self.released.append(entry.outcome)
+
+    def _free_held(self, flow):
+        for d in (0, 1):
+            for entry in self.held.pop((flow.key, d), []):
+                self.held_cells -= entry.cells
+                self._settle(entry, self._reject(entry.seg, RSN_CLOSED, flow))
+
+    def _release(self):
+        # the head of a direction re-enters once an in-order job reaches it
+        while self._triggers:
+            flow, d, end = self._triggers.pop(0)
+            held = self.held.get((flow.key, d))
+            if not held or not seq_le(held[0].seq, end):
+                continue
+            entry = held.pop(0)
+            if not held:
+                del self.held[(flow.key, d)]
+            self.held_cells -= entry.cells
+            self._reentry = True
+            outcome = self._tcp_closing(entry.seg, flow, "hit")
+            self._reentry = False
+            self._settle(entry, outcome)
 
     @staticmethod
     def _take_record(td, start, length):

@@ -70,14 +70,23 @@ class IngressDriver(uvm_driver):
         self.expected = uvm_analysis_port("expected", self)
         self.bench = None
         self.count = 0
+        self.held = {}
 
     async def run_phase(self):
         while True:
             item = await self.seq_item_port.get_next_item()
             item.index = self.count
             self.count += 1
-            item.outcome = self.bench.model.process(item.frame, item.port, item.mac_error)
-            self.expected.write(item)
+            model = self.bench.model
+            item.outcome = model.process(item.frame, item.port, item.mac_error)
+            # a held segment is expected only once its outcome is known, after
+            # the in-order segment that released it
+            if item.outcome.action == "held":
+                self.held[id(item.outcome)] = item
+            else:
+                self.expected.write(item)
+            for outcome in model.take_released():
+                self.expected.write(self.held.pop(id(outcome)))
             tuser = item.port << 1
             tuser_list = [tuser] * (len(item.frame) - 1) + [tuser | int(item.mac_error)]
 
@@ -122,7 +131,8 @@ class Bench:
         self.rng = random.Random(seed)
         self.cycle = 0
         self.last_activity = 0
-        self.model = ndp.Model(ndp.Config(hash_key=regs.HASH_KEY_DEFAULT, cache_sets=CACHE_SETS))
+        self.model = ndp.Model(ndp.Config(hash_key=regs.HASH_KEY_DEFAULT, cache_sets=CACHE_SETS,
+                                          ooo_dirs=16 if SMALL else 64, ooo_pool=CELLS // 4))
         self.rx = AxiStreamSource(AxiStreamBus.from_prefix(dut, "s_axis_rx"), dut.clk, dut.rst_n,
                                   reset_active_level=False)
         self.tx = AxiStreamSink(AxiStreamBus.from_prefix(dut, "m_axis_tx"), dut.clk, dut.rst_n,
