@@ -59,7 +59,6 @@ class SignatureMiddleLastTest(NdpTest):
         first = connection.data(0, b"xxat")
         middle = connection.data(0, b"ta")
         last = connection.data(0, b"ckyy")
-        self.bench.model.ooo_table = False
         self.held = (first, middle, last)
         await self.send([(first, 0), (last, 0), (middle, 0)])
 
@@ -122,9 +121,14 @@ class RstOneByteOffTest(NdpTest):
         traffic.append((connection.rst(0, offset=-1), 0))
         traffic.append((connection.rst(0, offset=1), 0))
         traffic += conversation(connection, [b"still open"])
-        traffic.append((connection.rst(0, offset=0), 0))
-        traffic.append((connection.data(0, b"after the reset"), 0))
         await self.send(traffic)
+
+        # the RST one byte ahead is held and released by the data above; the
+        # exact RST waits until that re-entry is done, because their order in
+        # the TCP stage is free
+        await ClockCycles(cocotb.top.clk, 2000)
+        await self.send([(connection.rst(0, offset=0), 0),
+                         (connection.data(0, b"after the reset"), 0)])
         reasons = [frames.REASON_NAMES[item.outcome.reason] for item in self.env.scoreboard.outcomes]
         if "RST_INEXACT" not in reasons or "CLOSED" not in reasons:
             raise TestFailure(f"model classes {reasons}")
