@@ -242,13 +242,13 @@ counter and a host counter. Where the action column offers drop or host,
      - drop or host
    * - 15
      - ``OVERLAP``
-     - unverifiable overlap
-     - ndp_tcp, ndp_scan
+     - unverifiable overlap, or overlap with a held segment
+     - ndp_tcp, ndp_scan, ndp_disp
      - drop or host
    * - 16
      - ``CLOSED``
-     - segment of a closed flow
-     - ndp_tcp
+     - segment of a closed flow, or held segment freed by a close
+     - ndp_tcp, ndp_disp
      - drop
    * - 17
      - ``FLOW_CAP``
@@ -257,7 +257,7 @@ counter and a host counter. Where the action column offers drop or host,
      - drop
    * - 18
      - ``OOO_TABLE``
-     - out-of-order table full
+     - out-of-order table full, or hold timeout
      - ndp_tcp, ndp_disp
      - drop
    * - 19
