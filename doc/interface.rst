@@ -657,8 +657,8 @@ the context as written by every segment accepted before it:
 * In order: accepted like any in-order segment, queued behind the segment
   that released it, and it releases the next head in turn. An RST at the
   end of the gap is honoured here and closes the flow.
-* Still beyond N (not possible while the sender's data is consistent):
-  dropped with ``OOO_TABLE``. A segment is never held twice.
+* Still beyond N: dropped with ``OOO_TABLE``. A segment is never held
+  twice.
 * Below N, because a later copy of the data was accepted first: a verifiable
   retransmission or ``OVERLAP``, by the usual rules.
 * A flow closed meanwhile: ``CLOSED``, or ``RESET_FLOW`` when a rule reset
@@ -679,8 +679,8 @@ Close and timeout
   its reset-flow command reaches ndp_tcp, so every segment held before that
   is freed.
 * Each direction keeps the time tick at which its first segment was taken
-  in, renewed at every release from it. When ``now`` minus that tick,
-  modulo 2^16, is greater than ``TIMEOUT_HOLD``, every segment of the
+  in, renewed at every release from it. When the current tick minus that
+  tick, modulo 2^16, is greater than ``TIMEOUT_HOLD``, every segment of the
   direction is freed with ``OOO_TABLE``. The reset value 16'hFFFF never
   expires.
 

@@ -106,6 +106,9 @@ Top-level tests
    * - ``test_hold.ThreeWaysTest``
      - four flows of one set with held segments: the fourth would pin the
        last way and is dropped (P2)
+   * - ``test_hold.PoolCapTest``
+     - held segments of five cells each up to the pool cap, the next one
+       dropped with ``OOO_POOL``
    * - ``test_traffic.RandomMixedTest``, ``RandomV6Test``
      - random traffic of many flows, IPv4 and IPv6, against the model and
        Python's re on the streams rebuilt from egress
@@ -153,8 +156,8 @@ yet (see the known issues), and each is written against the rule already in
 the specification.
 
 * Held segments under a miss storm in their set (R1), and the hit path past
-  a set whose three unpinned ways are taken (L4); the hold timeout and the
-  pool cap.
+  a set whose three unpinned ways are taken (L4); the hold timeout, which
+  needs the ``TIMEOUT_HOLD`` register.
 * A reset rule hit while the reverse direction has queued segments, both
   RSTs checked by tshark (R3); the RST after a retransmission and after a
   refill (P4, C2, C3).

@@ -139,3 +139,32 @@ class ThreeWaysTest(HoldTest):
         outcome = self.first_outcomes()
         if outcome[pairs[3][1][0]].reason != RSN_OOO_TABLE:
             raise TestFailure("the model did not drop the segment that would pin a fourth way")
+
+
+@pyuvm.test()
+class PoolCapTest(HoldTest):
+    """Held segments of five cells each until the pool cap: the next one is dropped."""
+
+    async def body(self):
+        model = self.bench.model
+        per_segment = 5
+        count = model.config.ooo_pool // per_segment + 1
+        connections = [Connection("10.6.4.1", "10.6.4.2", 44000 + index, 80)
+                       for index in range((count + 7) // 8)]
+        plans = []
+        for index, connection in enumerate(connections):
+            await self.send(connection.handshake())
+            held = min(8, count - 8 * index)
+            chunks = [bytes([0x41 + index % 26]) * 1200 for _ in range(held + 1)]
+            plans.append(segments(connection, 0, chunks))
+        for plan in plans:
+            await self.send(plan[1:])
+        last = plans[-1][-1]
+        outcome = self.first_outcomes()
+        if outcome[last[0]].reason != frames.RSN_OOO_POOL:
+            raise TestFailure("the model did not drop the segment past the pool cap")
+        await self.send([plan[0] for plan in plans])
+        await self.settle()
+        await self.send([last])
+        for connection in connections:
+            await self.send(connection.close())
