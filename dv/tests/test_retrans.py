@@ -269,17 +269,16 @@ class SequenceWrapTest(RetransTest):
         self.expect(coalesced, "forward", kind="retrans")
         self.expect(crossing, "drop", frames.RSN_OVERLAP)
 
-        # ahead in the window is held (not built), far ahead is out of window
+        # ahead in the window is held, far ahead is out of window
         held = resend(connection, 0, b"ahead", connection.seq[0] + 100)
         far = resend(connection, 0, b"far ahead", connection.seq[0] + (1 << 30))
         bad_ack = resend(connection, 0, b"ack past N", connection.seq[0],
                          ack=(connection.seq[1] + 1000) & MASK32)
         await self.send([held, far, bad_ack])
-        self.expect(held, "drop", frames.RSN_OOO_TABLE)
         self.expect(far, "drop", frames.RSN_OUT_WINDOW)
         self.expect(bad_ack, "drop", frames.RSN_OUT_WINDOW)
 
-        # RST one off, then exact
+        # RST one off, then exact, which frees the held segment
         off = (connection.rst(0, offset=-1), 0)
         exact = (connection.rst(0, offset=0), 0)
         after = (connection.build(0, "PA", payload=b"after the reset"), 0)
@@ -287,6 +286,7 @@ class SequenceWrapTest(RetransTest):
         self.expect(off, "drop", frames.RSN_RST_INEXACT)
         self.expect(exact, "forward")
         self.expect(after, "drop", frames.RSN_CLOSED)
+        self.expect(held, "drop", frames.RSN_CLOSED)
 
 
 # SIGNATURE IN A RETRANSMISSION
