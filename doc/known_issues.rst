@@ -25,6 +25,10 @@ Features not built yet
 Verification gaps
 -----------------
 
+* The hold timeout has no test, because ``TIMEOUT_HOLD`` is tied to its
+  reset value until the register is built. Held segments under a miss storm
+  in their set (review case R1) have no test either.
+
 * Line and branch coverage and the formal proofs are not run, although every
   unit now runs at the top level.
 * Only the mutants of ndp_flow and ndp_scan (8 of the 30 rows) run in CI,
@@ -38,6 +42,10 @@ Verification gaps
 
 Timing
 ------
+
+* The out-of-order table of ndp_disp has not been through synthesis. Its
+  apply stage selects one of 64 directions, compares the segment with 8
+  held ones and writes the sorted list in one cycle.
 
 * The large build meets 400 MHz only by the synthesis layout estimate (+75
   ps, ``make synth``). With ideal clocks and unbuffered wide nets the MSHR
@@ -60,7 +68,9 @@ Limits of the specification
 * The hold timeout runs per direction from its last release, so a segment
   deep in a list that keeps moving can stay held longer than
   ``TIMEOUT_HOLD`` ticks.
-
+* The order in ndp_tcp between a released segment and later segments of its
+  flow is free, so the model, which classes the released one first, is
+  followed by the tests only when they wait after a gap filler.
 * Order is not kept across the moment an untracked (fail-open) flow becomes
   tracked.
 * Where a retransmission covers a record with no following record and does
