@@ -30,7 +30,6 @@ module ndp_disp_ooo
     output logic         held_evt
 );
 
-  localparam int RELEASE_DEPTH = 8;
   localparam int MAX_WAYS = WAYS - 1;  // ways of a set that held segments may pin
 
   // TABLE
@@ -44,7 +43,6 @@ module ndp_disp_ooo
   held_t [  OOO_DIRS-1:0][   OOO_SEGS-1:0] list;
   logic  [OOO_POOL_W-1:0]                  held_cells;
   logic                                    cmd_free;
-  logic                                    release_room;
 
   function automatic logic [OOO_SPAN_W-1:0] job_span(input logic [LEN_W-1:0] pay_len,
                                                      input logic fin);
@@ -125,7 +123,7 @@ module ndp_disp_ooo
   held_t [   OOO_SEGS-1:0] cur_list;
   logic  [OOO_COUNT_W-1:0] cur_count;
   /* verilator lint_off UNUSEDSIGNAL */
-  held_t                   head;  // its span is not needed
+  held_t                   head;  // only its sequence is needed
   /* verilator lint_on UNUSEDSIGNAL */
 
   assign matched    = |s2_dir;
@@ -151,7 +149,6 @@ module ndp_disp_ooo
   logic    [OOO_POOL_W:0] pool_sum;
   reason_e                hold_reason;
   held_t   [OOO_SEGS-1:0] inserted;
-  held_t   [OOO_SEGS-1:0] released;
 
   assign new_seg.seq    = s2_job.seq;
   assign new_seg.span   = job_span(s2_job.pay_len, s2_job.flags[TCP_FIN]);
@@ -199,31 +196,20 @@ module ndp_disp_ooo
     end
   end
 
-  always_comb begin
-    for (int s = 0; s < OOO_SEGS - 1; s++) begin
-      released[s] = cur_list[s+1];
-    end
-    released[OOO_SEGS-1] = cur_list[OOO_SEGS-1];
-  end
-
   // RELEASE AND CLOSE
   // Only a job that moved N (data or FIN in order) can reach the head; a
   // retransmission ends at or below N, which is below every held segment.
   logic [31:0] job_end;
   logic        moves;
   logic        reached;
-  logic        release_head;
+  logic        release_mark;
   logic        closing;
 
-  assign job_end = s2_job.seq + 32'(s2_job.pay_len) + 32'(s2_job.flags[TCP_FIN]);
-  assign moves = (s2_job.pay_len != '0) || s2_job.flags[TCP_FIN];
-  assign reached = (cur_count != '0) && seq_le(head.seq, job_end);
-  assign closing = s2_job.closes;
-
-  // A full release FIFO leaves the head in the table instead of stalling,
-  // because the re-entries that would empty it queue behind this job.
-  assign release_head = !s2_job.hold && !closing && matched && !blocked && moves && reached &&
-                        release_room;
+  assign job_end      = s2_job.seq + 32'(s2_job.pay_len) + 32'(s2_job.flags[TCP_FIN]);
+  assign moves        = (s2_job.pay_len != '0) || s2_job.flags[TCP_FIN];
+  assign reached      = (cur_count != '0) && seq_le(head.seq, job_end);
+  assign closing      = s2_job.closes;
+  assign release_mark = !s2_job.hold && !closing && matched && !blocked && moves && reached;
 
   // OUTPUT NEEDS
   logic drop_new;
@@ -262,6 +248,58 @@ module ndp_disp_ooo
   assign drain_last  = dir_count[drain_index] == OOO_COUNT_W'(1);
   assign drain_seg   = list[drain_index][0];
 
+  // RELEASE
+  // A job only marks its direction. The marked head leaves the table when
+  // the read-back path is free, in a cycle without an apply, so a burst of
+  // gap fillers never stalls the job stream and no release is lost.
+  logic  [ OOO_DIRS-1:0] dir_release;
+  logic  [ OOO_DIRS-1:0] release_ready;
+  logic  [ OOO_DIRS-1:0] release_pick;
+  logic  [OOO_DIR_W-1:0] release_index;
+  logic                  release_take;
+  logic                  release_last;
+  /* verilator lint_off UNUSEDSIGNAL */
+  held_t                 release_seg;  // only its handle and cells are needed
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic                  fetch_valid;
+  logic  [   CELL_W-1:0] fetch_handle;
+  logic                  reading;
+  logic                  reentry_valid_q;
+
+  assign release_ready = dir_release & dir_valid & ~dir_freeing;
+
+  always_comb begin
+    release_pick = '0;
+    for (int k = OOO_DIRS - 1; k >= 0; k--) begin
+      if (release_ready[k]) begin
+        release_pick    = '0;
+        release_pick[k] = 1'b1;
+      end
+    end
+  end
+
+  assign release_index = OOO_DIR_W'(onehot_index(64'(release_pick)));
+  assign release_take  = (|release_ready) && !s2_valid && !fetch_valid && !reading &&
+                         !reentry_valid_q;
+  assign release_last = dir_count[release_index] == OOO_COUNT_W'(1);
+  assign release_seg = list[release_index][0];
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      dir_release <= '0;
+    end else begin
+      for (int k = 0; k < OOO_DIRS; k++) begin
+        if (release_take && (release_index == OOO_DIR_W'(k))) begin
+          dir_release[k] <= 1'b0;
+        end else if (s2_go && release_mark && (hit_index == OOO_DIR_W'(k))) begin
+          dir_release[k] <= 1'b1;
+        end else if (!dir_valid[k]) begin
+          dir_release[k] <= 1'b0;
+        end
+      end
+    end
+  end
+
   // TIMEOUT
   logic [OOO_DIRS-1:0] expired;
 
@@ -272,11 +310,13 @@ module ndp_disp_ooo
   end
 
   // TABLE UPDATE
+  // Drains, releases and inserts touch different directions: a drain only a
+  // freed one, a release only in a cycle without an apply.
   logic s2_apply;
   logic s2_alloc;
 
-  assign s2_apply = s2_go && (insert || release_head);
-  assign s2_alloc = s2_go && insert && !matched;
+  assign s2_apply = s2_go && insert;
+  assign s2_alloc = s2_apply && !matched;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -292,21 +332,19 @@ module ndp_disp_ooo
             dir_valid[k]   <= 1'b0;
             dir_freeing[k] <= 1'b0;
           end
+        end else if (release_take && (release_index == OOO_DIR_W'(k))) begin
+          dir_count[k] <= dir_count[k] - OOO_COUNT_W'(1);
+          if (release_last) begin
+            dir_valid[k] <= 1'b0;
+          end
         end else if (s2_apply && (s2_index == OOO_DIR_W'(k))) begin
           if (s2_alloc) begin
             dir_valid[k]   <= 1'b1;
             dir_freeing[k] <= 1'b0;
             dir_closed[k]  <= 1'b0;
             dir_count[k]   <= OOO_COUNT_W'(1);
-          end else if (insert) begin
-            dir_count[k] <= dir_count[k] + OOO_COUNT_W'(1);
           end else begin
-            dir_count[k] <= dir_count[k] - OOO_COUNT_W'(1);
-            if (dir_count[k] == OOO_COUNT_W'(1)) begin
-              dir_valid[k] <= 1'b0;
-            end else if (expired[k]) begin
-              dir_freeing[k] <= 1'b1;
-            end
+            dir_count[k] <= dir_count[k] + OOO_COUNT_W'(1);
           end
         end else if (s2_go && closing && s2_entry[k] && dir_valid[k] && !dir_freeing[k]) begin
           dir_freeing[k] <= 1'b1;
@@ -320,16 +358,18 @@ module ndp_disp_ooo
 
   always_ff @(posedge clk) begin
     for (int k = 0; k < OOO_DIRS; k++) begin
-      if (drain && (drain_index == OOO_DIR_W'(k))) begin
+      if ((drain && (drain_index == OOO_DIR_W'(k))) ||
+          (release_take && (release_index == OOO_DIR_W'(k)))) begin
         for (int s = 0; s < OOO_SEGS - 1; s++) begin
           list[k][s] <= list[k][s+1];
         end
-      end else if (s2_apply && (s2_index == OOO_DIR_W'(k))) begin
-        list[k] <= insert ? inserted : released;
-        if (s2_alloc || release_head) begin
+        if (!drain || (drain_index != OOO_DIR_W'(k))) begin
           dir_stamp[k] <= now;
         end
+      end else if (s2_apply && (s2_index == OOO_DIR_W'(k))) begin
+        list[k] <= inserted;
         if (s2_alloc) begin
+          dir_stamp[k] <= now;
           dir_entry[k] <= s2_job.entry;
           dir_side[k]  <= s2_job.dir;
         end
@@ -342,8 +382,8 @@ module ndp_disp_ooo
     if (!rst_n) begin
       held_cells <= '0;
     end else begin
-      held_cells <= held_cells + ((s2_go && insert) ? OOO_POOL_W'(s2_job.cells) : '0) -
-                    ((s2_go && release_head) ? OOO_POOL_W'(head.cells) : '0) -
+      held_cells <= held_cells + (s2_apply ? OOO_POOL_W'(s2_job.cells) : '0) -
+                    (release_take ? OOO_POOL_W'(release_seg.cells) : '0) -
                     (drain ? OOO_POOL_W'(drain_seg.cells) : '0);
     end
   end
@@ -386,39 +426,19 @@ module ndp_disp_ooo
   assign disp_cmd.data  = cmd_q;
 
   // RE-ENTRY
-  // Released heads wait here for their job to be read back from the packet
-  // table, one read at a time.
-  logic                               release_out_valid;
-  logic [                 CELL_W-1:0] release_out;
-  logic                               reading;
-  logic                               reentry_valid_q;
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic [$clog2(RELEASE_DEPTH+1)-1:0] release_count;
-  /* verilator lint_on UNUSEDSIGNAL */
-
-  ndp_fifo #(
-      .WIDTH(CELL_W),
-      .DEPTH(RELEASE_DEPTH)
-  ) u_release_fifo (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .in_valid (s2_go && release_head),
-      .in_ready (release_room),
-      .in_data  (head.handle),
-      .out_valid(release_out_valid),
-      .out_ready(rd_grant),
-      .out_data (release_out),
-      .count    (release_count)
-  );
-
-  assign rd_valid  = release_out_valid && !reading && !reentry_valid_q;
-  assign rd_handle = release_out;
-
+  // A released head is read back from the packet table and offered to
+  // ndp_flow, one at a time.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
+      fetch_valid     <= 1'b0;
       reading         <= 1'b0;
       reentry_valid_q <= 1'b0;
     end else begin
+      if (release_take) begin
+        fetch_valid <= 1'b1;
+      end else if (rd_grant) begin
+        fetch_valid <= 1'b0;
+      end
       if (rd_grant) begin
         reading <= 1'b1;
       end else if (rd_rsp_valid) begin
@@ -433,11 +453,16 @@ module ndp_disp_ooo
   end
 
   always_ff @(posedge clk) begin
+    if (release_take) begin
+      fetch_handle <= release_seg.handle;
+    end
     if (rd_rsp_valid) begin
       reentry.data <= rd_rsp_job;
     end
   end
 
+  assign rd_valid      = fetch_valid;
+  assign rd_handle     = fetch_handle;
   assign reentry.valid = reentry_valid_q;
 
 endmodule
