@@ -666,9 +666,11 @@ the context as written by every segment accepted before it:
   command reached ndp_tcp.
 
 A released segment that is dropped releases nothing, so the segments behind
-it stay held until a later job of the direction reaches the new head. Up to
-eight released heads wait to be read back from the packet table; a head that
-a job would release beyond that stays held until the next such job.
+it stay held until a later job of the direction reaches the new head. A job
+only marks its direction for release. Marked heads leave the table one at a
+time, each once the previous released segment has been read back from the
+packet table and taken by ndp_flow, so a second job that reaches a head
+whose release is still waiting releases nothing more.
 
 Close and timeout
 ~~~~~~~~~~~~~~~~~
@@ -1083,8 +1085,9 @@ per packet to each per-entry array are:
      - one-read-one-write, eight directions a word
    * - out-of-order table
      - 1 look-up of every job, and one update in the next cycle for a job
-       that is held, releases a head or closes its flow; the next job waits
-       for that cycle, so such jobs take at most one every two cycles
+       that is held, marks a release or closes its flow (the next job waits
+       for that cycle, so such jobs take at most one every two cycles); one
+       head removed a cycle by a release or a free, in other cycles
      - registers
    * - packet table, held segments
      - 1 job write when held, 1 job read at release
