@@ -43,9 +43,12 @@ Verification gaps
 Timing
 ------
 
-* The out-of-order table of ndp_disp has not been through synthesis. Its
-  apply stage selects one of 64 directions, compares the segment with 8
-  held ones and writes the sorted list in one cycle.
+* The out-of-order table of ndp_disp was synthesized alone for the large
+  build, with its ports given the block's input and output budgets: 142,800
+  cells (35,968 registers), 400 MHz met with 3 ps to spare by the layout
+  estimate and missed by 35 ps with ideal clocks, on the path from the
+  selected direction through the hold decision to the packet-table write.
+  It has not been through ``make synth`` with the rest of the block.
 
 * The large build meets 400 MHz only by the synthesis layout estimate (+75
   ps, ``make synth``). With ideal clocks and unbuffered wide nets the MSHR
