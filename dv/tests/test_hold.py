@@ -23,10 +23,15 @@ class HoldTest(NdpTest):
         high = await self.bench.read(regs.COUNTER + 8 * CNT_HELD + 4)
         return high << 32 | low
 
-    async def settle(self):
+    async def settle(self, limit=100000):
         # Segments that follow a gap filler may be classed before or after the
-        # segments it releases, so the tests wait for the releases to finish.
-        await ClockCycles(cocotb.top.clk, 2000)
+        # segments it releases, so the tests wait until every expected frame
+        # has left.
+        for _ in range(limit // 100):
+            if self.env.scoreboard.outstanding() == 0:
+                break
+            await ClockCycles(cocotb.top.clk, 100)
+        await ClockCycles(cocotb.top.clk, 200)
 
     def first_outcomes(self):
         outcome = {}
