@@ -24,6 +24,10 @@ Features not built yet
 Verification gaps
 -----------------
 
+* The hold timeout has no test, because ``TIMEOUT_HOLD`` is tied to its
+  reset value until the register is built. Held segments under a miss storm
+  in their set (review case R1) have no test either.
+
 * Line and branch coverage and the formal proofs are not run, although every
   unit now runs at the top level.
 * Every unit's mutants run in CI. Three rows survive their tests, so

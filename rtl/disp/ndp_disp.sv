@@ -3,16 +3,17 @@ module ndp_disp
   import ndp_pkg::*;
   import ndp_disp_pkg::*;
 (
-    input  logic           clk,
-    input  logic           rst_n,
-    input  cfg_t           cfg,
-           ndp_hs_if.dst   job,
-           ndp_ptab_if.src ptab,
-           ndp_sctx_if.src sctx,
-           ndp_eng_if.disp eng,
-           ndp_hs_if.src   reentry,
-           ndp_hs_if.src   disp_cmd,
-    output logic           held_evt
+    input  logic                        clk,
+    input  logic                        rst_n,
+    input  cfg_t                        cfg,
+    input  logic           [TIME_W-1:0] now,
+           ndp_hs_if.dst                job,
+           ndp_ptab_if.src              ptab,
+           ndp_sctx_if.src              sctx,
+           ndp_eng_if.disp              eng,
+           ndp_hs_if.src                reentry,
+           ndp_hs_if.src                disp_cmd,
+    output logic                        held_evt
 );
 
   localparam int WR_FIFO_DEPTH = 8;
@@ -20,7 +21,7 @@ module ndp_disp
   localparam int WR_FIFO_LIMIT = WR_FIFO_DEPTH - 4;  // room for three in the pipeline
   localparam int TAG_DEPTH = ENGINES;
 
-  // Only the quantum is used here.
+  // Only the quantum and the hold timeout are used here.
   /* verilator lint_off UNUSEDSIGNAL */
   cfg_t unused_cfg;
   /* verilator lint_on UNUSEDSIGNAL */
@@ -118,6 +119,16 @@ module ndp_disp
       .wake_grant   (wake_grant)
   );
 
+  // OUT-OF-ORDER TABLE SIGNALS
+  logic                     ooo_job_ready;
+  logic                     ooo_wr_valid;
+  logic                     ooo_wr_ready;
+  job_t                     ooo_wr_job;
+  logic                     ooo_rd_valid;
+  logic                     ooo_rd_grant;
+  logic [       CELL_W-1:0] ooo_rd_handle;
+  logic                     ooo_rsp_valid;
+
   // QUEUE OPERATION ARBITER
   // Enqueues and the other operations take turns when both wait, so enqueues
   // keep at least half of the queue pipeline however many slots are busy.
@@ -134,7 +145,7 @@ module ndp_disp
   logic [      ENGINES-1:0] slot_pick;
 
   assign enq_room      = (wr_count <= WR_FIFO_CNT_W'(WR_FIFO_LIMIT)) && order_room;
-  assign enq_request   = init_done && job.valid && enq_room;
+  assign enq_request   = init_done && job.valid && enq_room && ooo_job_ready && !job.data.hold;
   assign wake_request  = init_done && wake_valid;
   assign slot_request  = init_done ? slot_q_valid : '0;
   assign other_request = wake_request || (|slot_request);
@@ -161,7 +172,7 @@ module ndp_disp
 
   assign q_valid      = enq_grant || other_request;
   assign slot_q_grant = (enq_grant || wake_request) ? '0 : slot_pick;
-  assign job.ready    = enq_grant;
+  assign job.ready    = job.data.hold ? (init_done && ooo_job_ready) : enq_grant;
 
   always_comb begin
     q_req = '0;
@@ -230,8 +241,16 @@ module ndp_disp
 
   // PACKET TABLE WRITES
   // An enqueue writes its job at its own handle and, behind a non-empty
-  // queue, the link from the old tail; both leave through one port.
+  // queue, the link from the old tail; both leave through one port. A held
+  // job is written at its handle in a cycle with no enqueue write.
   logic    wr_valid;
+  enq_wr_t wr_in;
+  enq_wr_t ooo_wr;
+
+  assign ooo_wr_ready = !enq_push && enq_room;
+  assign ooo_wr       = '{job: ooo_wr_job, link: 1'b0, tail: '0};
+  assign wr_in        = enq_push ? enq_wr : ooo_wr;
+
   enq_wr_t wr_head;
   logic    wr_link_phase;
   logic    wr_pop;
@@ -245,9 +264,9 @@ module ndp_disp
   ) u_wr_fifo (
       .clk      (clk),
       .rst_n    (rst_n),
-      .in_valid (enq_push),
+      .in_valid (enq_push || (ooo_wr_valid && ooo_wr_ready)),
       .in_ready (wr_in_ready),
-      .in_data  (enq_wr),
+      .in_data  (wr_in),
       .out_valid(wr_valid),
       .out_ready(wr_pop),
       .out_data (wr_head),
@@ -272,38 +291,52 @@ module ndp_disp
 
   // PACKET TABLE READS
   // A read leaves only when no table write is waiting, so it sees every job
-  // and link written by the enqueues ahead of its dequeue.
-  logic              writes_idle;
-  logic [CELL_W-1:0] rd_handle_q;
+  // and link written by the enqueues ahead of its dequeue. The out-of-order
+  // table reads a held job back for its re-entry as one more requester.
+  localparam int RD_SLOT_W = $clog2(ENGINES + 1);
+
+  logic                             writes_idle;
+  logic [   CELL_W-1:0]             rd_handle_q;
+  logic [    ENGINES:0]             rd_req;
+  logic [    ENGINES:0][CELL_W-1:0] rd_req_handle;
+  logic [    ENGINES:0]             rd_grant;
+  logic [    ENGINES:0]             rd_done;
   /* verilator lint_off UNUSEDSIGNAL */
-  logic [SLOT_W-1:0] rd_slot_q;
-  logic              rd_tag_valid;  // set at every response, checked
+  logic [RD_SLOT_W-1:0]             rd_slot_q;
+  logic                             rd_tag_valid;  // set at every response, checked
   /* verilator lint_on UNUSEDSIGNAL */
 
-  assign writes_idle = (wr_count == '0) && !enq_push;
+  assign writes_idle   = (wr_count == '0) && !enq_push && !ooo_wr_valid;
+  assign rd_req        = {ooo_rd_valid, slot_rd_valid};
+  assign rd_req_handle = {ooo_rd_handle, slot_rd_handle};
 
   ndp_disp_pick #(
-      .N     (ENGINES),
-      .SLOT_W(SLOT_W),
+      .N     (ENGINES + 1),
+      .SLOT_W(RD_SLOT_W),
       .WIDTH (CELL_W),
       .TAGS  (TAG_DEPTH)
   ) u_rd_pick (
       .clk      (clk),
       .rst_n    (rst_n),
-      .req      (slot_rd_valid),
-      .req_data (slot_rd_handle),
+      .req      (rd_req),
+      .req_data (rd_req_handle),
       .space    (writes_idle),
       .out_ready(ptab.rd_ready),
-      .grant    (slot_rd_grant),
+      .grant    (rd_grant),
       .out_valid(ptab.rd_valid),
       .out_data (rd_handle_q),
       .out_slot (rd_slot_q),
       .rsp_valid(ptab.rsp_valid),
-      .done     (slot_rd_rsp),
+      .done     (rd_done),
       .tag_valid(rd_tag_valid)
   );
 
   assign ptab.rd_handle = rd_handle_q;
+  assign slot_rd_grant  = rd_grant[ENGINES-1:0];
+  assign ooo_rd_grant   = rd_grant[ENGINES];
+  assign slot_rd_rsp    = rd_done[ENGINES-1:0];
+  assign ooo_rsp_valid  = rd_done[ENGINES];
+
 
   // SCAN PART LOADS
   // Pseudo-directions never load or store, so their flag is not carried.
@@ -425,11 +458,27 @@ module ndp_disp
     );
   end
 
-  // OUT-OF-ORDER TABLE (not built: nothing is held)
-  assign reentry.valid  = 1'b0;
-  assign reentry.data   = '0;
-  assign disp_cmd.valid = 1'b0;
-  assign disp_cmd.data  = '0;
-  assign held_evt       = 1'b0;
+  // OUT-OF-ORDER TABLE
+  ndp_disp_ooo u_ooo (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .now          (now),
+      .timeout      (cfg.timeout_hold),
+      .job_valid    (job.valid),
+      .job_ready    (ooo_job_ready),
+      .job_take     (job.ready),
+      .job          (job.data),
+      .hold_wr_valid(ooo_wr_valid),
+      .hold_wr_ready(ooo_wr_ready),
+      .hold_wr_job  (ooo_wr_job),
+      .rd_valid     (ooo_rd_valid),
+      .rd_grant     (ooo_rd_grant),
+      .rd_handle    (ooo_rd_handle),
+      .rd_rsp_valid (ooo_rsp_valid),
+      .rd_rsp_job   (ptab.rsp_job),
+      .reentry      (reentry),
+      .disp_cmd     (disp_cmd),
+      .held_evt     (held_evt)
+  );
 
 endmodule

@@ -137,6 +137,9 @@ module ndp_flow
       .reset_valid   (reset_cmd.valid),
       .reset_ready   (reset_cmd.ready),
       .reset_data    (reset_cmd.data),
+      .reentry_valid (reentry.valid),
+      .reentry_ready (reentry.ready),
+      .reentry_data  (reentry.data),
       .sweep_valid   (sweep_valid),
       .sweep_ready   (sweep_ready),
       .sweep_bucket  (sweep_bucket),
@@ -289,8 +292,5 @@ module ndp_flow
 
   assign table_error     = table_error_q;
   assign table_error_evt = error_backlog_q != '0;
-
-  // HELD SEGMENT RE-ENTRY (not built)
-  assign reentry.ready   = 1'b0;
 
 endmodule

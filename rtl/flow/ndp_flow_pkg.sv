@@ -27,6 +27,7 @@ package ndp_flow_pkg;
     OP_INSTALL = 4'd4,
     OP_RESET   = 4'd5,
     OP_NEW     = 4'd6,
+    OP_REENTRY = 4'd7,
     OP_SWEEP   = 4'd8
   } op_e;
 
