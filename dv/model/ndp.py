@@ -19,6 +19,7 @@ MS_PICKUP, MS_DROP, MS_HOST = range(3)
 CNT_RX, CNT_TX, CNT_HOST, CNT_ALERT, CNT_ALERT_LOST, CNT_RESTART, CNT_HIT, CNT_MISS = range(8)
 CNT_DROP_BASE = 8
 CNT_HOST_BASE = 32
+CNT_TABLE_ERROR = 56
 CNT_RST = rst_model.CNT_RST
 COUNTERS = 60
 
@@ -209,9 +210,11 @@ class Model:
         self.ooo_table = False
         self.epochs = 0
         self.taken_over = []        # (lost flow, key of the new flow)
+        self.table_error = False    # set by an error response, ended by a table clear
 
     # table and image commands
     def table_clear(self):
+        self.table_error = False
         self.flows.clear()
         self.buckets.clear()
         self.cache.clear()
@@ -221,7 +224,13 @@ class Model:
         self.config.generation = (self.config.generation + 1) & 0xFF
         self.config.start_state = dfa.start
 
+    def error_response(self):
+        """A flow-table read or write answered with an error: misses act as a full table."""
+        self.counters[CNT_TABLE_ERROR] += 1
+        self.table_error = True
+
     def reset(self):
+        self.table_error = False
         self.counters = [0] * COUNTERS
         self.config.generation = 0
         self.config.start_state = 0
@@ -270,6 +279,11 @@ class Model:
 
     def _segment(self, seg):
         flow = self.flows.get(seg.key)
+        if self.table_error and (flow is None or not self.cached(flow)):
+            self.counters[CNT_MISS] += 1
+            if self.config.fail_closed:
+                return self._class(RSN_TABLE_FULL, seg.port)
+            return self._untracked(seg, self.bucket_of(seg.key))
         if flow is not None:
             self._touch(flow)
             return self._tcp(seg, flow, "hit")

@@ -15,6 +15,31 @@ def set_pauses(channel, generator):
         channel.pause = False
 
 
+class Fault:
+    """Error response planned for the next count accesses that match(id, address, beats) takes."""
+
+    def __init__(self, match, resp=AxiResp.SLVERR, count=1):
+        self.match = match
+        self.resp = resp
+        self.count = count
+        self.hits = []                  # (cycle, id, address)
+
+    def take(self, cycle, ident, address, length):
+        if self.count and self.match(ident, address, length):
+            self.count -= 1
+            self.hits.append((cycle, ident, address))
+            return self.resp
+        return None
+
+
+def planned_response(faults, cycle, ident, address, length):
+    for fault in faults:
+        resp = fault.take(cycle, ident, address, length)
+        if resp is not None:
+            return resp
+    return AxiResp.OKAY
+
+
 class DelayedRamRead(AxiRamRead):
     """AxiRam read side with a fixed read latency; bursts stay pipelined and in order."""
 
@@ -25,6 +50,8 @@ class DelayedRamRead(AxiRamRead):
         self.arrived = Event()
         self.responder = None
         self.reads = 0
+        self.faults = []                # Fault list, for error-injection tests
+        self.observer = None            # called with (id, address, beats) as each AR arrives
         super().__init__(*args, **kwargs)
 
     def _handle_reset(self, state):
@@ -38,6 +65,8 @@ class DelayedRamRead(AxiRamRead):
         self.responder = cocotb.start_soon(self._respond())
         while True:
             ar = await self.ar_channel.recv()
+            if self.observer is not None:
+                self.observer(int(ar.arid), int(ar.araddr), int(ar.arlen) + 1)
             self.pending.append((self.cycle() + self.latency, ar))
             self.arrived.set()
 
@@ -57,24 +86,125 @@ class DelayedRamRead(AxiRamRead):
             assert size == self.byte_lanes, f"narrow read arsize {int(ar.arsize)}"
             assert int(ar.arburst) == 1, "non-INCR read burst"
             assert 0x1000 - (address & 0xFFF) >= size * length, f"read crosses 4 KB at {address:#x}"
+            resp = planned_response(self.faults, self.cycle(), arid, address, length)
             for beat in range(length):
                 response = self.r_channel._transaction_obj()
                 response.rid = arid
                 response.rlast = beat == length - 1
-                response.rresp = AxiResp.OKAY
+                response.rresp = resp
                 word = (address // self.byte_lanes + beat) * self.byte_lanes
                 response.rdata = int.from_bytes(self.read(word % self.size, self.byte_lanes), "little")
                 await self.r_channel.send(response)
 
 
 class CountingRamWrite(AxiRamWrite):
-    def __init__(self, *args, **kwargs):
+    """AxiRam write side that can answer a chosen burst with an error (nothing is written) or
+    hold it, data and response, until the test releases it. Bursts of other IDs go on past a
+    held one, as AXI allows, so a release can commit an older burst over a newer one."""
+
+    def __init__(self, *args, cycle=None, **kwargs):
         self.writes = 0
+        self.cycle = cycle or (lambda: 0)
+        self.faults = []                # Fault list
+        self.holds = []                 # match(id, address, beats) functions, each used once
+        self.held = []                  # HeldWrite list, oldest first
+        self.open = []                  # (id, address, bytes) from AW to B
+        self.overlaps = []              # (cycle, id, address) of an AW onto an open write's bytes
+        self.observer = None            # called with (id, address, beats) as each AW arrives
         super().__init__(*args, **kwargs)
 
-    async def _write(self, address, data):
-        self.writes += 1
-        await super()._write(address, data)
+    def _handle_reset(self, state):
+        if state:
+            for held in self.held:
+                if held.task is not None:
+                    held.task.cancel()
+            self.held.clear()
+            self.open.clear()
+        super()._handle_reset(state)
+
+    def is_open(self, address, length):
+        return any(address < start + size and start < address + length
+                   for _, start, size in self.open)
+
+    async def _process_write(self):
+        while True:
+            aw = await self.aw_channel.recv()
+            ident = int(aw.awid)
+            address = int(aw.awaddr)
+            length = int(aw.awlen) + 1
+            assert 1 << int(aw.awsize) == self.byte_lanes, f"narrow write awsize {int(aw.awsize)}"
+            assert int(aw.awburst) == 1, "non-INCR write burst"
+            assert 0x1000 - (address & 0xFFF) >= self.byte_lanes * length, \
+                f"write crosses 4 KB at {address:#x}"
+            if self.observer is not None:
+                self.observer(ident, address, length)
+            if self.is_open(address, self.byte_lanes * length):
+                self.overlaps.append((self.cycle(), ident, address))
+            entry = (ident, address, self.byte_lanes * length)
+            self.open.append(entry)
+
+            # data beats, kept as byte runs until the burst commits
+            runs = []
+            for beat in range(length):
+                w = await self.w_channel.recv()
+                assert bool(int(w.wlast)) == (beat == length - 1), "WLAST misplaced"
+                data = int(w.wdata).to_bytes(self.byte_lanes, "little")
+                strobe = int(w.wstrb)
+                base = address + beat * self.byte_lanes
+                if strobe == self.strb_mask:
+                    runs.append((base, data))
+                    continue
+                for lane in range(self.byte_lanes):
+                    if strobe >> lane & 1:
+                        runs.append((base + lane, data[lane:lane + 1]))
+
+            resp = planned_response(self.faults, self.cycle(), ident, address, length)
+            hold = next((match for match in self.holds if match(ident, address, length)), None)
+            if hold is not None:
+                self.holds.remove(hold)
+                held = HeldWrite(self, entry, runs, resp)
+                self.held.append(held)
+                held.task = cocotb.start_soon(held.finish())
+                continue
+            await self.complete(entry, runs, resp)
+
+    async def complete(self, entry, runs, resp):
+        if resp == AxiResp.OKAY:
+            self.writes += 1
+            for where, data in runs:
+                where %= self.size
+                self.mem[where:where + len(data)] = data
+        b = self.b_channel._transaction_obj()
+        b.bid = entry[0]
+        b.bresp = resp
+        self.open.remove(entry)
+        await self.b_channel.send(b)
+
+
+class HeldWrite:
+    """A write burst whose data and response wait for release()."""
+
+    def __init__(self, side, entry, runs, resp):
+        self.side = side
+        self.entry = entry
+        self.runs = runs
+        self.resp = resp
+        self.released = Event()
+        self.done = Event()
+        self.task = None
+
+    @property
+    def address(self):
+        return self.entry[1]
+
+    def release(self):
+        self.released.set()
+
+    async def finish(self):
+        await self.released.wait()
+        self.side.held.remove(self)
+        await self.side.complete(self.entry, self.runs, self.resp)
+        self.done.set()
 
 
 class Dram(Memory):
@@ -83,7 +213,8 @@ class Dram(Memory):
     def __init__(self, dut, clock, reset, cycle, size=1 << 26, latency=40, seed=1):
         super().__init__(size)
         bus = AxiBus.from_prefix(dut, "m_axi")
-        self.write_if = CountingRamWrite(bus.write, clock, reset, reset_active_level=False, mem=self.mem)
+        self.write_if = CountingRamWrite(bus.write, clock, reset, reset_active_level=False, mem=self.mem,
+                                         cycle=cycle)
         self.read_if = DelayedRamRead(bus.read, clock, reset, reset_active_level=False, mem=self.mem,
                                       latency=latency, cycle=cycle)
         self.rng = random.Random(seed)
