@@ -345,14 +345,15 @@ class UntrackedWaitTest(RaceTest):
 
         idle = [await self.latency(tracked, index) for index in range(3)]
 
-        # U's jumbo frames keep its pseudo-direction busy
-        jumbo = [untracked.data(0, digits(JUMBO_PAYLOAD, index)) for index in range(3)]
-        await self.send([(frame, 0) for frame in jumbo])
-        await ClockCycles(cocotb.top.clk, 300)
-        busy = []
-        while not all(self.egress_cycles(frame) for frame in jumbo[:-1]):
-            busy.append(await self.latency(tracked, 10 + len(busy)))
-            await ClockCycles(cocotb.top.clk, 500)
+        # one jumbo frame of U at a time keeps its pseudo-direction busy as T's direction fills
+        jumbo, busy = [], []
+        for index in range(3):
+            frame = untracked.data(0, digits(JUMBO_PAYLOAD, index))
+            jumbo.append(frame)
+            await self.send([(frame, 0)])
+            await ClockCycles(cocotb.top.clk, 300)
+            busy.append(await self.latency(tracked, 10 + index))
+            await self.wait_until(lambda: self.egress_cycles(frame), 20000, "U's frame on egress")
         self.jumbo = jumbo
         extra = sum(busy) / len(busy) - sum(idle) / len(idle)
         self.results["extra_wait"] = extra
