@@ -165,11 +165,12 @@ class RaceTest(NdpTest):
         await self.send(owner.handshake() + [(owner.data(0, owner_data or digits(100)), 0)])
         await self.drain()
 
-    async def evict(self, owner, others, require=True, limit=16):
-        """Touch the set's other flows in turn until owner's record is written back.
+    async def evict(self, owner, others, require=True, limit=8):
+        """Open new flows of owner's set until owner's record is written back.
 
-        The replacement order is the design's own, so the test waits for the write-back and
-        then takes owner out of the model's cache to match."""
+        New flows rather than refills, because a refilled way can be the victim of every later
+        miss of its set. The replacement order is the design's own, so the test waits for the
+        write-back and then takes owner out of the model's cache to match."""
         bench = self.bench
         write_side = bench.dram.write_if
         low, high = record_range(owner.bucket)
@@ -182,12 +183,12 @@ class RaceTest(NdpTest):
             if previous is not None:
                 previous(ident, address, beats)
         write_side.observer = watch
-        self.touches = getattr(self, "touches", 0)
-        for index in range(limit):
-            other = others[index % len(others)]
-            self.touches += 1
-            await self.send([(other.data(0, digits(40, self.touches)), 0)])
-            await ClockCycles(cocotb.top.clk, 200)
+        for _ in range(limit):
+            if not others:
+                raise TestFailure("no new flow of the set left to evict with")
+            other = others.pop(0)
+            await self.send(other.handshake() + [(other.data(0, digits(40)), 0)])
+            await ClockCycles(cocotb.top.clk, 300)
             if seen:
                 break
         write_side.observer = previous
@@ -209,7 +210,7 @@ def set_mates(model, count, network, bucket_log2, low_half=False):
     target = anchor.bucket % CACHE_SETS
     rest = find_flows(model, count - 1,
                       lambda bucket, _: bucket % CACHE_SETS == target and bucket != anchor.bucket,
-                      network + 1, per_bucket=3)
+                      network + 1, per_bucket=4)
     return [anchor] + rest
 
 
@@ -228,9 +229,10 @@ class FailedMissOrderTest(RaceTest):
 
     async def body(self):
         bench = self.bench
-        flows = set_mates(bench.model, 9, 80, self.bucket_log2)
+        flows = set_mates(bench.model, 12, 80, self.bucket_log2)
         owner, others = flows[0], flows[1:]
-        await self.establish_set(owner, others)
+        await self.establish_set(owner, others[:3])
+        others = others[3:]
         await self.evict(owner, others)
 
         fault = Fault(in_records(owner.bucket))
@@ -271,9 +273,10 @@ class ClearAfterWritebackErrorTest(RaceTest):
 
     async def body(self):
         bench = self.bench
-        flows = set_mates(bench.model, 9, 81, self.bucket_log2)
+        flows = set_mates(bench.model, 12, 81, self.bucket_log2)
         owner, others = flows[0], flows[1:]
-        await self.establish_set(owner, others, digits(100) + b"xxat")
+        await self.establish_set(owner, others[:3], digits(100) + b"xxat")
+        others = others[3:]
         await self.evict(owner, others)
 
         # refill, advance and evict again with the write-back in error
@@ -388,9 +391,10 @@ class WritebackReorderTest(RaceTest):
                 self.reads_into_open.append((bench.cycle, ident, address))
         read_side.observer = watch_read
 
-        flows = set_mates(bench.model, 9, 85, self.bucket_log2)
+        flows = set_mates(bench.model, 12, 85, self.bucket_log2)
         owner, others = flows[0], flows[1:]
-        await self.establish_set(owner, others)
+        await self.establish_set(owner, others[:3])
+        others = others[3:]
 
         write_side.holds.append(in_records(owner.bucket))
         await self.evict(owner, others)
@@ -772,8 +776,8 @@ class SwapMidPacketTest(SwapRaceTest):
 
 @pyuvm.test()
 class SwapQueuedMatchTest(SwapRaceTest):
-    """D11. Packets with a signature finish scanning around the swap pause while the egress and
-    alert sinks are stopped, so their matches and verdicts wait. Each packet must resolve
+    """D11. Packets with a signature finish scanning around the swap pause while the egress sink
+    is stopped, so their verdicts wait. Each packet must resolve
     wholly with the old table (old rule and generation) or wholly as a restart with the new
     one: no rule of the other table, and no alert twice. The fix (flush the abandoned
     packets' queued matches, switch the small tables only with every match queue and the
@@ -808,7 +812,7 @@ class SwapQueuedMatchTest(SwapRaceTest):
         await self.drain()
         planned = self.prepare(connections)
 
-        bench.sink_backpressure(0.0)
+        bench.sink_backpressure(0.0, alert_fraction=1.0)
         await self.start_load()
         for entry in planned:
             await self.send([entry])
@@ -825,21 +829,43 @@ class SwapQueuedMatchTest(SwapRaceTest):
         scoreboard = self.env.scoreboard
         if not self.watch.pauses:
             raise TestFailure("no scan pause was seen on the table-write interface")
+        lost = (await self.bench.counters())[ndp.CNT_ALERT_LOST]
         observed = [alert_key(alert) for alert in scoreboard.observed_alerts]
-        old_count = new_count = 0
+        old_count = new_count = missing = 0
         for connection, old, new in self.candidates:
             bucket = self.bench.model.flows[flow_key(connection)].flow_id >> 2
             seen = sorted(key for key in observed if key[-1 if key[0] == 2 else 13] == bucket)
+
+            # alerts dropped for want of room are counted, so a set may be short by that many
+            fits = [candidate for candidate in (sorted(old), sorted(new))
+                    if not (Counter(seen) - Counter(candidate))]
+            if not fits:
+                scoreboard.error(f"flow {connection.tcp_port[0]}: alerts {seen} are neither the old "
+                                 f"table's {old} nor the new table's {new}")
+                continue
+            short = min(len(candidate) - len(seen) for candidate in fits)
+            missing += short
             if seen == sorted(old):
                 old_count += 1
             elif seen == sorted(new):
                 new_count += 1
-            else:
-                scoreboard.error(f"flow {connection.tcp_port[0]}: alerts {seen} are neither the old "
-                                 f"table's {old} nor the new table's {new}")
-        self.logger.info(f"{old_count} packets resolved with the old table, {new_count} restarted")
-        self.bench.model.counters[ndp.CNT_RESTART] -= old_count
+        if missing > lost:
+            scoreboard.error(f"{missing} alerts missing, {lost} counted lost")
+        self.undecided = len(self.candidates) - old_count - new_count
+        self.logger.info(f"{old_count} packets resolved with the old table, {new_count} restarted, "
+                         f"{self.undecided} undecided after {lost} alerts lost")
+        self.new_count = new_count
         await super().check()
+
+    def check_counters(self, observed):
+        # a packet whose alerts were all lost may have gone either way
+        expected = self.bench.model.counters
+        restarts = observed[ndp.CNT_RESTART]
+        if self.new_count <= restarts <= self.new_count + self.undecided:
+            expected[ndp.CNT_RESTART] = restarts
+        else:
+            expected[ndp.CNT_RESTART] = self.new_count
+        super().check_counters(observed)
 
 
 @pyuvm.test()
