@@ -178,6 +178,51 @@ Top-level tests
        (B2)
    * - ``test_traffic.LatencyTest``
      - an in-order cached 1,460-byte segment within payload + 96 cycles
+   * - ``test_races.FailedMissOrderTest``
+     - ten packets parked on a miss whose record read returns SLVERR, and more
+       packets of the flow arriving as the parked ones go untracked: the
+       flow's frames leave in arrival order, table error set (D1)
+   * - ``test_races.ClearAfterWritebackErrorTest``
+     - a write-back answered with SLVERR, then a table clear started with
+       traffic on and a miss of the flow racing it: the table error lasts
+       until the clear ends and the flow never resumes from its older record
+       (D2)
+   * - ``test_races.UntrackedWaitTest``
+     - a cached flow sharing a pseudo-direction with a fail-open flow of
+       9,216-byte frames: its extra wait is reported, order checked (D3)
+   * - ``test_races.WritebackReorderTest``
+     - a write-back held open in DRAM while the flow refills, advances and is
+       evicted again: no second write or read of the record while the first
+       is open, and the next refill resumes from the newest record (D4)
+   * - ``test_races.SweepRetireRaceTest``
+     - a data packet of an idle flow, and a SYN of another bucket of its
+       set, timed against the aging sweep's read of the idle flow's bucket:
+       a signature split over two packets still matches and the new flow
+       keeps its state (D5)
+   * - ``test_races.CoalescedOverHeldTest``
+     - a coalesced resend that is in order but overlaps a held segment leaves
+       at once, and with 9,000-byte segments the lost first one's resend is
+       not refused by the per-flow cap (D7)
+   * - ``test_races.HeldTimeoutReleaseTest``
+     - a gap filler at 17 delays around the hold timeout of the held segment
+       after it: the held segment leaves at most once and after its filler,
+       its resend is forwarded, every cell is freed, and the delays reach
+       both outcomes (D8)
+   * - ``test_races.PickupDropThenResetTest``
+     - a flow picked up by a segment dropped by a rule and reset by the next:
+       the RSTs carry the dropped segment's sequence, IPv4 and IPv6 (D9)
+   * - ``test_races.SwapMidPacketTest``
+     - a swap pause early in an 8,000-byte packet that continues a signature:
+       the packet restarts from the new start state with a restart alert,
+       and its resend verifies from the record left by the rescan (D10)
+   * - ``test_races.SwapQueuedMatchTest``
+     - 24 packets with a signature finishing around the swap pause with the
+       egress sink stopped: each resolves wholly with the old table or wholly
+       as a restart with the new one, no alert twice (D11)
+   * - ``test_races.SwapRowErrorTest``
+     - SLVERR on transition row 2,000 during the pause with a packet in
+       scan: load error and interrupt, every job decided within the pause
+       bound, nothing forwarded until a good image is loaded (D12)
 
 Unit tests
 ----------

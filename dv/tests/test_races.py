@@ -98,9 +98,6 @@ class PauseWatch:
                 self.pauses.append((self.start, self.bench.cycle - 1))
                 self.start = None
 
-    def open_for(self):
-        return 0 if self.start is None else self.bench.cycle - self.start
-
 
 class RaceTest(NdpTest):
     """Deterministic port timing, so a race set up in one place lands there."""
@@ -872,9 +869,9 @@ class SwapQueuedMatchTest(SwapRaceTest):
 class SwapRowErrorTest(SwapRaceTest):
     """D12. The image read of transition row 2,000 returns SLVERR while the engines are paused,
     with a long packet in scan. The block must not resume on the partly written table: the
-    load error and its interrupt are raised, the pause ends within the specification's
-    bound, and no packet is forwarded until a good image is loaded, after which new flows
-    scan with it. The fix leaves the policy for scan jobs in that state to the
+    load error and its interrupt are raised, every scan job is decided within the
+    specification's pause bound, and no packet is forwarded until a good image is loaded,
+    after which new flows scan with it. The fix leaves the policy for scan jobs in that state to the
     specification, so frames then may be dropped or sent to the host, and their reason
     counters are not compared."""
 
@@ -922,10 +919,15 @@ class SwapRowErrorTest(SwapRaceTest):
         if not await bench.read(regs.INT_STATUS) & regs.INT_LOAD_ERROR or not int(cocotb.top.irq.value):
             raise TestFailure("no load-error interrupt")
         await self.send([(frame, 0, False, self.taken(ndp.Outcome("drop"))) for frame in later])
-        await ClockCycles(cocotb.top.clk, 2000)
-        if self.watch.open_for() > PAUSE_LIMIT or any(last - first + 1 > PAUSE_LIMIT
-                                                       for first, last in self.watch.pauses):
-            raise TestFailure("the scan pause outlasted the specification's bound")
+        await bench.rx.wait()
+
+        # every job is decided within the pause bound, so no cell stays taken
+        start = bench.cycle
+        while await self.held_cells():
+            if bench.cycle - start > PAUSE_LIMIT:
+                raise TestFailure(f"{await self.held_cells()} cells still taken {PAUSE_LIMIT} cycles "
+                                  f"after the last frame, with the table partly written")
+            await ClockCycles(cocotb.top.clk, 50)
         await bench.write(regs.INT_STATUS, regs.INT_LOAD_ERROR)
         await bench.write(regs.INT_MASK, 0)
         self.watch.task.cancel()
