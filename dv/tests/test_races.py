@@ -201,7 +201,8 @@ class RaceTest(NdpTest):
 
 
 def set_mates(model, count, network, bucket_log2, low_half=False):
-    """count flows of distinct buckets in one cache set, the first in the upper half of the table."""
+    """count flows in one cache set, the first alone in its bucket and, unless low_half, in the
+    upper half of the table."""
     buckets = 1 << bucket_log2
     anchor = find_flows(model, 1, lambda bucket, _: bucket >= buckets // 2 or low_half, network)[0]
     target = anchor.bucket % CACHE_SETS
@@ -288,9 +289,15 @@ class ClearAfterWritebackErrorTest(RaceTest):
         if not status & regs.STATUS_TABLE_ERROR:
             raise TestFailure(f"STATUS {status:#x} without table error after BRESP SLVERR")
 
-        # clear with traffic on, F's miss racing it
+        # clear with traffic on, F's miss racing it. A lookup held back until the clear ends is
+        # a pickup, also a flagged restart, so its restart alert is allowed.
+        racing = owner.data(0, b"tack")
+        segment = frames.decode(racing).segment
+        restart = ndp.Alert(kind=2, dir=segment.dir, port=0, gen=bench.model.config.generation,
+                            flow_id=owner.bucket * 4)
+        self.env.scoreboard.optional_alerts[alert_key(restart)] += 1
         await bench.write(regs.CMD, regs.CMD_CLEAR)
-        await self.send([(owner.data(0, b"tack"), 0)])
+        await self.send([(racing, 0)])
         start = bench.cycle
         while True:
             status = await bench.read(regs.STATUS)
@@ -406,7 +413,7 @@ class WritebackReorderTest(RaceTest):
         except TestFailure:
             first.release()
             await self.wait_until(lambda: self.egress_cycles(frame), 5000, "F after the release")
-        self.second = await self.evict(owner, others, require=False)
+        await self.evict(owner, others, require=False)
         await ClockCycles(cocotb.top.clk, 500)
         first.release()
         await self.wait_until(lambda: first.done.is_set(), 5000, "the held write's response")
