@@ -309,6 +309,7 @@ class Model:
 
     # table and image commands
     def table_clear(self):
+        self.table_error = False
         self.flows.clear()
         self.buckets.clear()
         self.cache.clear()
@@ -319,7 +320,13 @@ class Model:
         self.config.generation = (self.config.generation + 1) & 0xFF
         self.config.start_state = dfa.start
 
+    def error_response(self):
+        """A flow-table read or write answered with an error: misses act as a full table."""
+        self.counters[CNT_TABLE_ERROR] += 1
+        self.table_error = True
+
     def reset(self):
+        self.table_error = False
         self.counters = [0] * COUNTERS
         self.flexible = []
         self.config.generation = 0
