@@ -29,6 +29,8 @@
 #define NDP_TIMEOUT_SYN         0x058u
 #define NDP_TIMEOUT_CLOSED      0x05Cu
 #define NDP_CLASS_HOST          0x060u
+#define NDP_TIMEOUT_HOLD        0x064u
+#define NDP_SWEEP_INTERVAL      0x068u
 #define NDP_HASH_KEY(i)         (0x080u + 4u * (uint32_t)(i))
 #define NDP_HASH_KEY_WORDS      10u
 #define NDP_COUNTER_LO(k)       (0x100u + 8u * (uint32_t)(k))
@@ -66,6 +68,8 @@
 #define NDP_STATUS_IMAGE_VALID_MASK   0x00000004u
 #define NDP_STATUS_LOAD_ERROR_SHIFT   3u
 #define NDP_STATUS_LOAD_ERROR_MASK    0x00000008u
+#define NDP_STATUS_TABLE_ERROR_SHIFT  4u
+#define NDP_STATUS_TABLE_ERROR_MASK   0x00000010u
 
 /* FREE_CELLS */
 #define NDP_FREE_CELLS_SHIFT    0u
@@ -80,6 +84,8 @@
 #define NDP_INT_ALERT_LOST_MASK   0x00000004u
 #define NDP_INT_LOAD_ERROR_SHIFT  3u
 #define NDP_INT_LOAD_ERROR_MASK   0x00000008u
+#define NDP_INT_TABLE_ERROR_SHIFT 4u
+#define NDP_INT_TABLE_ERROR_MASK  0x00000010u
 
 /* TTL_FLOOR */
 #define NDP_TTL_FLOOR_SHIFT     0u
@@ -114,10 +120,15 @@
 #define NDP_START_STATE_SHIFT   0u
 #define NDP_START_STATE_MASK    0x00000FFFu
 
-/* TIME_PRESCALE and timeouts, reset 0xFFFF */
+/* TIME_PRESCALE and timeouts (TIMEOUT_EST, _SYN, _CLOSED, _HOLD), reset 0xFFFF */
 #define NDP_TIME_SHIFT          0u
 #define NDP_TIME_MASK           0x0000FFFFu
 #define NDP_TIME_RESET          0xFFFFu
+
+/* SWEEP_INTERVAL, cycles between bucket visits, 0 stops the sweep (reset) */
+#define NDP_SWEEP_INTERVAL_SHIFT  0u
+#define NDP_SWEEP_INTERVAL_MASK   0x0000FFFFu
+#define NDP_SWEEP_INTERVAL_RESET  0u
 
 /* CLASS_HOST, bit r for reason code r: 1 host, 0 drop */
 #define NDP_CLASS_HOST_MASK     0x007FFFFFu
@@ -158,6 +169,11 @@
 #define NDP_CNT_CACHE_MISSES    7u
 #define NDP_CNT_DROP(r)         (8u + (uint32_t)(r))
 #define NDP_CNT_HOST(r)         (32u + (uint32_t)(r))
+#define NDP_CNT_TABLE_ERRORS    56u
+#define NDP_CNT_HELD            57u
+#define NDP_CNT_AGED            58u
+#define NDP_CNT_RST_SENT        59u
+#define NDP_COUNTERS            60u
 
 /* Image format */
 #define NDP_IMG_MAGIC           0x4E445046u

@@ -31,8 +31,8 @@ module ndp_regs_chk
     input logic paused,
 
     // INTERRUPT
-    input logic [3:0] int_status,
-    input logic [3:0] int_mask,
+    input logic [4:0] int_status,
+    input logic [4:0] int_mask,
     input logic       irq
 );
 

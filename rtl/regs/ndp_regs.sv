@@ -50,6 +50,8 @@ module ndp_regs
   localparam logic [WORD_W-1:0] A_TIMEOUT_SYN = WORD_W'('h058 >> 2);
   localparam logic [WORD_W-1:0] A_TIMEOUT_CLOSED = WORD_W'('h05C >> 2);
   localparam logic [WORD_W-1:0] A_CLASS_HOST = WORD_W'('h060 >> 2);
+  localparam logic [WORD_W-1:0] A_TIMEOUT_HOLD = WORD_W'('h064 >> 2);
+  localparam logic [WORD_W-1:0] A_SWEEP_INTERVAL = WORD_W'('h068 >> 2);
   localparam logic [WORD_W-1:0] A_HASH_KEY = WORD_W'('h080 >> 2);
   localparam logic [WORD_W-1:0] A_COUNTER = WORD_W'('h100 >> 2);
 
@@ -71,7 +73,8 @@ module ndp_regs
   localparam int INT_CLEAR_DONE = 1;
   localparam int INT_ALERT_LOST = 2;
   localparam int INT_LOAD_ERROR = 3;
-  localparam int INT_BITS = 4;
+  localparam int INT_TABLE_ERROR = 4;
+  localparam int INT_BITS = 5;
 
   // RESET VALUES
   localparam logic [4:0] BUCKET_LOG2_RESET = 5'd8;
@@ -112,6 +115,8 @@ module ndp_regs
   logic   [    TIME_W-1:0]       timeout_est;
   logic   [    TIME_W-1:0]       timeout_syn;
   logic   [    TIME_W-1:0]       timeout_closed;
+  logic   [    TIME_W-1:0]       timeout_hold;
+  logic   [          15:0]       sweep_interval;
   logic   [CLASS_BITS-1:0]       class_host;
   logic   [HASH_WORDS-1:0][31:0] hash_key;  // word 0 holds the first key bytes
   logic   [  INT_BITS-1:0]       int_status;
@@ -222,11 +227,13 @@ module ndp_regs
       timeout_est    <= TIME_RESET;
       timeout_syn    <= TIME_RESET;
       timeout_closed <= TIME_RESET;
+      timeout_hold   <= TIME_RESET;
+      sweep_interval <= '0;
       class_host     <= '0;
       hash_key       <= '0;
     end else if (reg_write) begin
       unique case (aw_word)
-        A_CTRL: enable <= merge(32'(enable), write_mask, w_data) != '0;
+        A_CTRL: enable <= write_mask[0] ? w_data[0] : enable;
         A_INT_MASK: int_mask <= INT_BITS'(merge(32'(int_mask), write_mask, w_data));
         A_TTL_FLOOR: ttl_floor <= 8'(merge(32'(ttl_floor), write_mask, w_data));
         A_POLICY: begin
@@ -255,6 +262,8 @@ module ndp_regs
         A_TIMEOUT_SYN: timeout_syn <= TIME_W'(merge(32'(timeout_syn), write_mask, w_data));
         A_TIMEOUT_CLOSED: timeout_closed <= TIME_W'(merge(32'(timeout_closed), write_mask, w_data));
         A_CLASS_HOST: class_host <= CLASS_BITS'(merge(32'(class_host), write_mask, w_data));
+        A_TIMEOUT_HOLD: timeout_hold <= TIME_W'(merge(32'(timeout_hold), write_mask, w_data));
+        A_SWEEP_INTERVAL: sweep_interval <= 16'(merge(32'(sweep_interval), write_mask, w_data));
         default: begin
           for (int word = 0; word < HASH_WORDS; word++) begin
             if (aw_word == A_HASH_KEY + WORD_W'(word)) begin
@@ -293,11 +302,12 @@ module ndp_regs
 
   // INTERRUPTS
   always_comb begin
-    int_set                 = '0;
-    int_set[INT_LOAD_DONE]  = load_done;
-    int_set[INT_CLEAR_DONE] = clear_busy_q && !clear_busy;
-    int_set[INT_ALERT_LOST] = evt_q.alert_lost;
-    int_set[INT_LOAD_ERROR] = load_fail;
+    int_set                  = '0;
+    int_set[INT_LOAD_DONE]   = load_done;
+    int_set[INT_CLEAR_DONE]  = clear_busy_q && !clear_busy;
+    int_set[INT_ALERT_LOST]  = evt_q.alert_lost;
+    int_set[INT_LOAD_ERROR]  = load_fail;
+    int_set[INT_TABLE_ERROR] = evt_q.table_error;
   end
 
   // A status bit set in the same cycle as its clear stays set.
@@ -373,30 +383,32 @@ module ndp_regs
   always_comb begin
     rd_value = '0;
     unique case (rd_word)
-      A_ID:             rd_value = ID_VALUE;
-      A_BUILD:          rd_value = {15'd0, SMALL, 8'(MSHRS), 8'(ENGINES)};
-      A_CTRL:           rd_value = 32'(enable);
-      A_STATUS:         rd_value = {27'd0, table_error, load_error, image_valid, load_busy, clear_busy};
-      A_FREE_CELLS:     rd_value = 32'(free_cells);
-      A_INT_STATUS:     rd_value = 32'(int_status);
-      A_INT_MASK:       rd_value = 32'(int_mask);
-      A_TTL_FLOOR:      rd_value = 32'(ttl_floor);
-      A_POLICY:         rd_value = {29'd0, midstream, fail_closed};
-      A_BUCKET_LOG2:    rd_value = 32'(bucket_log2);
-      A_QUANTUM:        rd_value = 32'(quantum);
+      A_ID: rd_value = ID_VALUE;
+      A_BUILD: rd_value = {15'd0, SMALL, 8'(MSHRS), 8'(ENGINES)};
+      A_CTRL: rd_value = 32'(enable);
+      A_STATUS: rd_value = {27'd0, table_error, load_error, image_valid, load_busy, clear_busy};
+      A_FREE_CELLS: rd_value = 32'(free_cells);
+      A_INT_STATUS: rd_value = 32'(int_status);
+      A_INT_MASK: rd_value = 32'(int_mask);
+      A_TTL_FLOOR: rd_value = 32'(ttl_floor);
+      A_POLICY: rd_value = {29'd0, midstream, fail_closed};
+      A_BUCKET_LOG2: rd_value = 32'(bucket_log2);
+      A_QUANTUM: rd_value = 32'(quantum);
       A_BUCKET_BASE_LO: rd_value = bucket_base[31:0];
       A_BUCKET_BASE_HI: rd_value = 32'(bucket_base[AXI_ADDR_W-1:32]);
       A_RECORD_BASE_LO: rd_value = record_base[31:0];
       A_RECORD_BASE_HI: rd_value = 32'(record_base[AXI_ADDR_W-1:32]);
-      A_IMAGE_BASE_LO:  rd_value = image_base[31:0];
-      A_IMAGE_BASE_HI:  rd_value = 32'(image_base[AXI_ADDR_W-1:32]);
-      A_GENERATION:     rd_value = 32'(generation);
-      A_START_STATE:    rd_value = 32'(start_state);
-      A_TIME_PRESCALE:  rd_value = 32'(time_prescale);
-      A_TIMEOUT_EST:    rd_value = 32'(timeout_est);
-      A_TIMEOUT_SYN:    rd_value = 32'(timeout_syn);
+      A_IMAGE_BASE_LO: rd_value = image_base[31:0];
+      A_IMAGE_BASE_HI: rd_value = 32'(image_base[AXI_ADDR_W-1:32]);
+      A_GENERATION: rd_value = 32'(generation);
+      A_START_STATE: rd_value = 32'(start_state);
+      A_TIME_PRESCALE: rd_value = 32'(time_prescale);
+      A_TIMEOUT_EST: rd_value = 32'(timeout_est);
+      A_TIMEOUT_SYN: rd_value = 32'(timeout_syn);
       A_TIMEOUT_CLOSED: rd_value = 32'(timeout_closed);
-      A_CLASS_HOST:     rd_value = 32'(class_host);
+      A_CLASS_HOST: rd_value = 32'(class_host);
+      A_TIMEOUT_HOLD: rd_value = 32'(timeout_hold);
+      A_SWEEP_INTERVAL: rd_value = 32'(sweep_interval);
       default: begin
         for (int word = 0; word < HASH_WORDS; word++) begin
           if (rd_word == A_HASH_KEY + WORD_W'(word)) begin
@@ -485,8 +497,8 @@ module ndp_regs
     cfg.timeout_est    = timeout_est;
     cfg.timeout_syn    = timeout_syn;
     cfg.timeout_closed = timeout_closed;
-    cfg.timeout_hold   = TIME_RESET;
-    cfg.sweep_interval = '0;
+    cfg.timeout_hold   = timeout_hold;
+    cfg.sweep_interval = sweep_interval;
     cfg.quantum        = quantum;
     cfg.generation     = generation;
     cfg.start_state    = start_state;
