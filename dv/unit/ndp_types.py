@@ -33,7 +33,8 @@ CFG = Packed("cfg_t", [
     ("enable", 1), ("ttl_floor", 8), ("fail_closed", 1), ("midstream", 2),
     ("class_host", REASONS), ("bucket_log2", 5), ("bucket_base", 40), ("record_base", 40),
     ("hash_key", 320), ("time_prescale", 16), ("timeout_est", 16), ("timeout_syn", 16),
-    ("timeout_closed", 16), ("quantum", 16), ("generation", 8), ("start_state", 12)])
+    ("timeout_closed", 16), ("timeout_hold", 16), ("sweep_interval", 16), ("quantum", 16),
+    ("generation", 8), ("start_state", 12)])
 
 DESC = Packed("desc_t", [
     ("handle", CELL_W), ("frame_len", LEN_W), ("cells", 6), ("port", 3), ("is_v6", 1),
@@ -60,7 +61,8 @@ JOB = Packed("job_t", [
     ("l3_off", 8), ("l4_off", 9), ("pay_off", 9), ("pay_len", LEN_W), ("seq", 32),
     ("ack", 32), ("flags", 8), ("kind", 2), ("restart", 1), ("fresh", 1), ("rec_write", 1),
     ("rec_slot", 2), ("rec_first", 2), ("rec_count", 3),
-    ("rec_order", 8), ("rec_lens", 56), ("rec_next", 1), ("rec_next_slot", 2), ("rec_at_n", 1)])
+    ("rec_order", 8), ("rec_lens", 56), ("rec_next", 1), ("rec_next_slot", 2), ("rec_at_n", 1),
+    ("window", 16), ("hold", 1), ("closes", 1)])
 
 ENG_CMD = Packed("eng_cmd_t", [("job", JOB.width), ("start", 1), ("ctx", SCAN_DIR.width),
                                ("last", 1)])
