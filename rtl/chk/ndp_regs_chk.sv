@@ -23,12 +23,16 @@ module ndp_regs_chk
     input logic [  AXI_ID_W-1:0] arid,
     input logic [          12:0] reserved,
     input logic                  stage_push,
-    input logic [           9:0] stage_count,
+    input logic [          10:0] stage_count,
+    input logic [          12:0] received,
+    input logic [          12:0] limit,
 
     // TABLE WRITES
-    input logic tab_wr_valid,
-    input logic pause_req,
-    input logic paused,
+    input logic     tab_wr_valid,
+    input tab_sel_e tab_wr_sel,
+    input logic     pause_req,
+    input logic     paused,
+    input logic     swap,
 
     // INTERRUPT
     input logic [4:0] int_status,
@@ -36,7 +40,8 @@ module ndp_regs_chk
     input logic       irq
 );
 
-  localparam int STAGE_DEPTH = 512;
+  localparam int STAGE_DEPTH = 1024;
+  localparam int PAUSE_LEVEL = 640;
   localparam int PAGE_BEATS = 64;
 
   // AXI4-LITE RESPONSES
@@ -75,14 +80,29 @@ module ndp_regs_chk
 
   a_stage_room :
   assert property (@(posedge clk) disable iff (!rst_n)
-    stage_push |-> stage_count != 10'(STAGE_DEPTH));
+    stage_push |-> stage_count != 11'(STAGE_DEPTH));
 
-  // TABLE WRITES ONLY WHILE PAUSED
-  a_write_paused :
-  assert property (@(posedge clk) disable iff (!rst_n) tab_wr_valid |-> pause_req);
+  // ROWS ONLY WHILE PAUSED
+  a_row_paused :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    tab_wr_valid && (tab_wr_sel == TW_ROW) |-> pause_req && $past(
+      paused
+  ));
 
-  a_write_after_pause :
-  assert property (@(posedge clk) disable iff (!rst_n) tab_wr_valid |-> $past(paused));
+  a_swap_paused :
+  assert property (@(posedge clk) disable iff (!rst_n) swap |-> pause_req && paused);
+
+  // The pause starts with the staging level reached or the whole image in.
+  a_pause_staged :
+  assert property (@(posedge clk) disable iff (!rst_n) $rose(
+      pause_req
+  ) |-> ($past(
+      stage_count
+  ) >= 11'(PAUSE_LEVEL)) || ($past(
+      received
+  ) == $past(
+      limit
+  )));
 
   // INTERRUPT LEVEL
   a_irq :
@@ -110,8 +130,12 @@ bind ndp_regs ndp_regs_chk u_regs_chk (
     .stage_push  (u_loader.stage_push),
     .stage_count (u_loader.stage_count),
     .tab_wr_valid(tab.wr_valid),
+    .tab_wr_sel  (tab.wr_sel),
     .pause_req   (tab.pause_req),
     .paused      (tab.paused),
+    .swap        (tab.swap),
+    .received    (u_loader.received),
+    .limit       (u_loader.limit),
     .int_status  (int_status),
     .int_mask    (int_mask),
     .irq         (irq)

@@ -14,16 +14,21 @@ interface ndp_tab_if (
   logic [DATA_W-1:0] wr_data;
 
   logic              pause_req;
-  logic              paused;       // every engine idle or at a byte boundary
-  /* verilator lint_off UNUSEDSIGNAL */
-  // The engine array does not double-buffer its small tables yet.
+  logic              paused;       // every engine stopped at a byte boundary
   logic              swap;         // while paused: the loaded small tables become active
+  /* verilator lint_off UNUSEDSIGNAL */
+  // The engines take both from the configuration; the checker compares them.
+  logic [GEN_W-1:0]   generation;  // image the tables hold
+  logic [STATE_W-1:0] start_state;
   /* verilator lint_on UNUSEDSIGNAL */
 
   modport loader (output wr_valid, output wr_sel, output wr_index, output wr_data,
-                  output pause_req, output swap, input paused);
+                  output pause_req, output swap, output generation, output start_state,
+                  input paused);
   modport scan (input wr_valid, input wr_sel, input wr_index, input wr_data,
-                input pause_req, input swap, output paused);
+                input pause_req, input swap, input generation, input start_state,
+                output paused);
   modport mon (input wr_valid, input wr_sel, input wr_index, input wr_data,
-               input pause_req, input swap, input paused);
+               input pause_req, input swap, input generation, input start_state,
+               input paused);
 endinterface

@@ -130,7 +130,6 @@ module ndp_regs
   logic                          load_written;
   logic                          load_done;
   logic                          load_fail;
-  logic   [   STATE_W-1:0]       load_start_state;
   logic                          clear_busy_q;
   logic   [  INT_BITS-1:0]       int_set;
   event_t                        evt_q;
@@ -278,8 +277,6 @@ module ndp_regs
   // LOADER RESULTS AND STATUS
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      generation  <= '0;
-      start_state <= '0;
       image_valid <= 1'b0;
       load_error  <= 1'b0;
     end else begin
@@ -290,8 +287,6 @@ module ndp_regs
         image_valid <= 1'b0;
       end
       if (load_done) begin
-        generation  <= generation + GEN_W'(1);
-        start_state <= load_start_state;
         image_valid <= 1'b1;
       end
       if (load_fail) begin
@@ -476,7 +471,8 @@ module ndp_regs
       .tables_written(load_written),
       .done          (load_done),
       .error         (load_fail),
-      .start_state   (load_start_state)
+      .generation    (generation),
+      .start_state   (start_state)
   );
 
   // CONFIGURATION

@@ -1,9 +1,9 @@
-// Image loader: reads a DFA image over AXI4 and writes the engine tables.
+// Image loader: reads a DFA image over AXI4 and swaps it into the engine tables.
 module ndp_regs_loader
   import ndp_pkg::*;
 #(
-    parameter int STAGE_DEPTH = 512,
-    parameter int PAUSE_LEVEL = 256
+    parameter int STAGE_DEPTH = 1024,
+    parameter int PAUSE_LEVEL = 640
 ) (
     input logic clk,
     input logic rst_n,
@@ -15,9 +15,10 @@ module ndp_regs_loader
     ndp_tab_if.loader tab,
 
     output logic               busy,
-    output logic               tables_written,  // first table write of a load
+    output logic               tables_written,  // first row write of a load
     output logic               done,
     output logic               error,
+    output logic [  GEN_W-1:0] generation,
     output logic [STATE_W-1:0] start_state
 );
 
@@ -36,7 +37,7 @@ module ndp_regs_loader
     LD_IDLE,
     LD_RUN,
     LD_DRAIN,
-    LD_FINISH
+    LD_SWAP
   } load_state_e;
 
   load_state_e                  state;
@@ -48,7 +49,7 @@ module ndp_regs_loader
   logic        [    BEAT_W-1:0] reserved;  // staging entries promised to requested beats
   logic                         header_seen;
   logic                         header_ok;
-  logic                         any_written;
+  logic                         rows_written;
 
   // HEADER FIELDS
   logic        [          31:0] hdr_magic;
@@ -64,6 +65,9 @@ module ndp_regs_loader
   logic                         issue;
 
   // READ DATA
+  logic                         r_valid;  // registered read beat
+  logic                         r_bad;
+  logic        [    DATA_W-1:0] r_data;
   logic                         beat_take;
   logic                         beat_error;
   logic                         beat_header;
@@ -74,6 +78,7 @@ module ndp_regs_loader
   logic        [    DATA_W-1:0] stage_data;
   logic        [   STAGE_W-1:0] stage_count;
   logic                         stage_pop;
+  logic                         row_phase;  // small tables written, rows next
   logic                         write_go;
   logic                         last_write;
   tab_sel_e                     sel;
@@ -105,6 +110,9 @@ module ndp_regs_loader
     end
   end
 
+  assign tab.generation  = generation;
+  assign tab.start_state = start_state;
+
   // WRITE CHANNELS
   assign axi.awvalid = 1'b0;
   assign axi.awid    = AXI_ID_LOADER;
@@ -129,17 +137,35 @@ module ndp_regs_loader
   assign axi.arburst = BURST_INCR;
 
   // READ DATA
-  assign axi.rready  = busy;
-  assign beat_take   = axi.rvalid && axi.rready;
-  assign beat_error  = beat_take && ((axi.rresp != 2'b00) || (axi.rid != AXI_ID_LOADER));
-  assign beat_header = beat_take && !header_seen;
-  assign stage_push  = beat_take && header_seen && !beat_error && (state == LD_RUN);
+  // Beats are registered with their error check before any count sees them,
+  // because the read data comes from the arbiter's slice with its fan-out.
+  assign axi.rready = busy;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      r_valid <= 1'b0;
+    end else begin
+      r_valid <= axi.rvalid && axi.rready;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (axi.rvalid) begin
+      r_data <= axi.rdata;
+      r_bad  <= (axi.rresp != 2'b00) || (axi.rid != AXI_ID_LOADER);
+    end
+  end
+
+  assign beat_take   = r_valid;
+  assign beat_error  = r_valid && r_bad;
+  assign beat_header = r_valid && !header_seen;
+  assign stage_push  = r_valid && header_seen && !r_bad && (state == LD_RUN);
 
   always_ff @(posedge clk) begin
     if (beat_header) begin
-      hdr_magic  <= axi.rdata[31:0];
-      hdr_states <= axi.rdata[47:32];
-      hdr_start  <= axi.rdata[83:72];
+      hdr_magic  <= r_data[31:0];
+      hdr_states <= r_data[47:32];
+      hdr_start  <= r_data[83:72];
     end
   end
 
@@ -157,7 +183,7 @@ module ndp_regs_loader
       .rst_n    (rst_n),
       .in_valid (stage_push),
       .in_ready (),
-      .in_data  (axi.rdata),
+      .in_data  (r_data),
       .out_valid(stage_valid),
       .out_ready(stage_pop),
       .out_data (stage_data),
@@ -166,21 +192,27 @@ module ndp_regs_loader
   /* verilator lint_on PINCONNECTEMPTY */
 
   // PAUSE
-  // Scanning is paused once enough beats are staged to cover the misses that
-  // share the read channel, or once the whole image is in.
+  // The small tables go to the bank not in use while scanning goes on. The
+  // engines are paused for the rows once enough of them are staged to cover
+  // the beats that misses take from the read channel during the pause, or
+  // once the whole image is in. The pause ends in the cycle the generation
+  // and start state advance.
+  assign row_phase = (sel == TW_ROW);
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       tab.pause_req <= 1'b0;
-    end else if (state != LD_RUN) begin
+    end else if ((state != LD_RUN) || hdr_bad || beat_error) begin
       tab.pause_req <= 1'b0;
-    end else if (header_ok && ((stage_count >= STAGE_W'(PAUSE_LEVEL)) || (received == limit))) begin
+    end else if (header_ok && row_phase &&
+                 ((stage_count >= STAGE_W'(PAUSE_LEVEL)) || (received == limit))) begin
       tab.pause_req <= 1'b1;
     end
   end
 
   // TABLE WRITES
-  assign tab.swap   = 1'b0;
-  assign write_go   = (state == LD_RUN) && tab.pause_req && tab.paused && stage_valid;
+  assign tab.swap   = (state == LD_SWAP);
+  assign write_go   = (state == LD_RUN) && stage_valid && (!row_phase || tab.paused);
   assign last_write = write_go && (written == limit - BEAT_W'(2));
   assign stage_pop  = write_go || (state == LD_DRAIN);
 
@@ -226,15 +258,16 @@ module ndp_regs_loader
       header_seen    <= 1'b0;
       header_ok      <= 1'b0;
       hdr_check      <= 1'b0;
-      any_written    <= 1'b0;
+      rows_written   <= 1'b0;
       sel            <= TW_CMAP;
       index          <= '0;
       tables_written <= 1'b0;
       done           <= 1'b0;
       error          <= 1'b0;
+      generation     <= '0;
       start_state    <= '0;
     end else begin
-      tables_written <= write_go && !any_written;
+      tables_written <= write_go && row_phase && !rows_written;
       done           <= 1'b0;
       error          <= 1'b0;
       hdr_check      <= beat_header;
@@ -256,8 +289,8 @@ module ndp_regs_loader
                 - (write_go ? BEAT_W'(1) : '0);
 
       if (write_go) begin
-        written     <= written + BEAT_W'(1);
-        any_written <= 1'b1;
+        written      <= written + BEAT_W'(1);
+        rows_written <= rows_written || row_phase;
         if (index == index_end) begin
           index <= '0;
           sel   <= tab_sel_e'(sel + 3'd1);
@@ -269,18 +302,18 @@ module ndp_regs_loader
       unique case (state)
         LD_IDLE: begin
           if (start) begin
-            state       <= LD_RUN;
-            next_addr   <= {image_beat, BEAT_SHIFT'(0)};
-            issued      <= '0;
-            received    <= '0;
-            limit       <= MIN_BEATS;
-            written     <= '0;
-            reserved    <= '0;
-            header_seen <= 1'b0;
-            header_ok   <= 1'b0;
-            any_written <= 1'b0;
-            sel         <= TW_CMAP;
-            index       <= '0;
+            state        <= LD_RUN;
+            next_addr    <= {image_beat, BEAT_SHIFT'(0)};
+            issued       <= '0;
+            received     <= '0;
+            limit        <= MIN_BEATS;
+            written      <= '0;
+            reserved     <= '0;
+            header_seen  <= 1'b0;
+            header_ok    <= 1'b0;
+            rows_written <= 1'b0;
+            sel          <= TW_CMAP;
+            index        <= '0;
           end
         end
 
@@ -292,7 +325,7 @@ module ndp_regs_loader
           if (hdr_bad || beat_error) begin
             state <= LD_DRAIN;
           end else if (last_write) begin
-            state <= LD_FINISH;
+            state <= LD_SWAP;
           end
         end
 
@@ -305,9 +338,12 @@ module ndp_regs_loader
           end
         end
 
-        LD_FINISH: begin
+        // The last row reaches the copies two cycles after this one, before
+        // the engines see the pause end.
+        LD_SWAP: begin
           state       <= LD_IDLE;
           done        <= 1'b1;
+          generation  <= generation + GEN_W'(1);
           start_state <= hdr_start;
         end
 
