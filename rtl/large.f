@@ -41,9 +41,11 @@ rtl/disp/ndp_disp_pick.sv
 rtl/disp/ndp_disp_queue.sv
 rtl/disp/ndp_disp_slot.sv
 rtl/scan/ndp_scan.sv
+rtl/scan/ndp_scan_bytes.sv
 rtl/scan/ndp_scan_crc.sv
 rtl/scan/ndp_scan_engine.sv
 rtl/scan/ndp_scan_fetch.sv
+rtl/scan/ndp_scan_jobs.sv
 rtl/scan/ndp_scan_resolver.sv
 rtl/scan/ndp_scan_table.sv
 rtl/scan/ndp_scan_verify.sv

@@ -21,10 +21,18 @@ module ndp_scan_chk
     input logic     verdict_ready,
     input verdict_t verdict_data,
 
-    // TABLES
-    input logic wr_valid,
-    input logic pause_req,
-    input logic paused,
+    // TABLES AND SWAP
+    input logic                   wr_valid,
+    input tab_sel_e               wr_sel,
+    input logic                   pause_req,
+    input logic                   pause,
+    input logic                   paused,
+    input logic                   swap,
+    input logic     [  GEN_W-1:0] tab_generation,
+    input logic     [STATE_W-1:0] tab_start_state,
+    input logic     [  GEN_W-1:0] cfg_generation,
+    input logic     [STATE_W-1:0] cfg_start_state,
+    input logic     [ENGINES-1:0] decide,
 
     // INTERNAL ARBITRATION
     input logic [ENGINES-1:0] rd_req_ready,
@@ -66,33 +74,57 @@ module ndp_scan_chk
   assert property (verdict_valid && verdict_data.overflow |-> verdict_data.n_match == MATCH_SLOTS);
 
   // TABLE WRITES
-  // The loader may write only while the tables are released to it.
-  a_write_paused :
-  assert property (wr_valid |-> paused);
+  // Rows are written and the small tables switched only while the tables are
+  // released to the loader. The small tables go to the bank not in use.
+  a_row_paused :
+  assert property (wr_valid && (wr_sel == TW_ROW) |-> paused);
+  a_swap_paused :
+  assert property (swap |-> paused);
   a_paused_req :
   assert property (paused |-> $past(pause_req));
+
+  // GENERATION AND START STATE
+  // Every job is decided, and every scan started, with the generation and
+  // start state of the tables as loaded, and never during a pause.
+  a_decide_view :
+  assert property (|decide |-> (cfg_generation == tab_generation) &&
+                               (cfg_start_state == tab_start_state));
+  a_decide_pause :
+  assert property (|decide |-> !pause && !paused);
+  a_view_paused :
+  assert property ($changed(tab_generation) || $changed(tab_start_state) |-> $past(paused));
+  c_swap :
+  cover property (swap);
 
 endmodule
 
 bind ndp_scan ndp_scan_chk #(
     .VQ_COUNT_W(VQ_COUNT_W)
 ) u_scan_chk (
-    .clk          (clk),
-    .rst_n        (rst_n),
-    .req_valid    (pbuf_rd.req_valid),
-    .req_ready    (pbuf_rd.req_ready),
-    .req_cell     (pbuf_rd.req_cell),
-    .req_beat     (pbuf_rd.req_beat),
-    .req_tag      (pbuf_rd.req_tag),
-    .rsp_valid    (pbuf_rd.rsp_valid),
-    .rsp_tag      (pbuf_rd.rsp_tag),
-    .verdict_valid(verdict.valid),
-    .verdict_ready(verdict.ready),
-    .verdict_data (verdict.data),
-    .wr_valid     (tab.wr_valid),
-    .pause_req    (tab.pause_req),
-    .paused       (tab.paused),
-    .rd_req_ready (rd_req_ready),
-    .out_ready    (out_ready),
-    .vq_count     (vq_count)
+    .clk            (clk),
+    .rst_n          (rst_n),
+    .req_valid      (pbuf_rd.req_valid),
+    .req_ready      (pbuf_rd.req_ready),
+    .req_cell       (pbuf_rd.req_cell),
+    .req_beat       (pbuf_rd.req_beat),
+    .req_tag        (pbuf_rd.req_tag),
+    .rsp_valid      (pbuf_rd.rsp_valid),
+    .rsp_tag        (pbuf_rd.rsp_tag),
+    .verdict_valid  (verdict.valid),
+    .verdict_ready  (verdict.ready),
+    .verdict_data   (verdict.data),
+    .wr_valid       (tab.wr_valid),
+    .wr_sel         (tab.wr_sel),
+    .pause_req      (tab.pause_req),
+    .pause          (pause),
+    .paused         (tab.paused),
+    .swap           (tab.swap),
+    .tab_generation (tab.generation),
+    .tab_start_state(tab.start_state),
+    .cfg_generation (cfg.generation),
+    .cfg_start_state(cfg.start_state),
+    .decide         (engine_decide),
+    .rd_req_ready   (rd_req_ready),
+    .out_ready      (out_ready),
+    .vq_count       (vq_count)
 );

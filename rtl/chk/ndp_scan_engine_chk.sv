@@ -43,6 +43,15 @@ module ndp_scan_engine_chk
     input logic step,
     input logic sel_load,
 
+    // PAUSE
+    input logic pause,
+    input logic halted,
+    input logic accept_re,
+    input logic mlist_re,
+    input logic abandon,
+    input logic abandon_done,
+    input logic jobq_pop,
+
     // VERDICT SLOT
     input logic     out_valid,
     input logic     out_ready,
@@ -100,6 +109,20 @@ module ndp_scan_engine_chk
   c_load :
   cover property (step && sel_load);
 
+  // PAUSE
+  // A halted engine reads no table while the loader may write them, and an
+  // abandoned job stays at the head of its queue.
+  a_halted_no_read :
+  assert property (pause && halted |-> !row_re && !accept_re && !mlist_re);
+  a_halted_stays :
+  assert property (pause && halted |=> halted || !pause);
+  a_abandon_no_step :
+  assert property (abandon |-> !step);
+  a_abandon_keeps_head :
+  assert property (abandon |-> !jobq_pop);
+  c_abandon :
+  cover property (abandon_done);
+
   // RETRANSMISSIONS
   // A rescan leaves the scan part as it was once the job was taken up.
   a_retrans_stores_nothing :
@@ -154,6 +177,13 @@ bind ndp_scan_engine ndp_scan_engine_chk #(
     .running       (ctl == CT_RUN),
     .step          (step),
     .sel_load      (sel_load),
+    .pause         (pause),
+    .halted        (halted),
+    .accept_re     (accept_re),
+    .mlist_re      (mlist_re),
+    .abandon       (ctl == CT_ABANDON),
+    .abandon_done  (abandon_done),
+    .jobq_pop      (jobq_pop),
     .out_valid     (out_valid),
     .out_ready     (out_ready),
     .out_verdict   (out_verdict),

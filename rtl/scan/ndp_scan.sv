@@ -37,8 +37,13 @@ module ndp_scan
   logic                                             cmap_we;
   logic            [       KEEP_W-1:0][CLASS_W-1:0] cmap_data;
 
-  // PAUSE
-  logic            [      ENGINES-1:0]              engine_idle;
+  // PAUSE AND SWAP
+  logic                                             pause;
+  logic                                             bank;
+  logic            [      ENGINES-1:0]              engine_halted;
+  /* verilator lint_off UNUSEDSIGNAL */  // decisions kept for the bound checker
+  logic            [      ENGINES-1:0]              engine_decide;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // ENGINE TABLE PORTS
   logic            [      ENGINES-1:0]              row_re;
@@ -117,14 +122,21 @@ module ndp_scan
     end
   end
 
-  // PAUSE
-  // Engines stop taking new service periods while a pause is requested, and
-  // the tables are released to the loader once every engine is quiet.
+  // PAUSE AND SWAP
+  // Every engine stops at a byte boundary, and the tables are released to the
+  // loader once none of them reads a table. The small tables are written into
+  // the bank not in use, and the swap pulse of a pause makes them active.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
+      pause      <= 1'b0;
       tab.paused <= 1'b0;
+      bank       <= 1'b0;
     end else begin
-      tab.paused <= tab.pause_req && (&engine_idle);
+      pause      <= tab.pause_req;
+      tab.paused <= pause && tab.pause_req && (&engine_halted);
+      if (tab.swap && tab.paused) begin
+        bank <= !bank;
+      end
     end
   end
 
@@ -135,6 +147,7 @@ module ndp_scan
         .MLIST_ADDR_W (MLIST_ADDR_W)
     ) u_table (
         .clk         (clk),
+        .bank        (bank),
         .row_we      (row_we),
         .accept_we   (accept_we),
         .mlist_we    (mlist_we),
@@ -162,6 +175,7 @@ module ndp_scan
         .rst_n          (rst_n),
         .cfg_generation (cfg.generation),
         .cfg_start_state(cfg.start_state),
+        .bank           (bank),
         .cmd_valid      (eng.cmd_valid[engine]),
         .cmd_ready      (eng.cmd_ready[engine]),
         .cmd            (eng.cmd[engine]),
@@ -169,8 +183,9 @@ module ndp_scan
         .done_ready     (eng.done_ready[engine]),
         .done_ctx       (eng.done_ctx[engine]),
         .release_dir    (eng.release_dir[engine]),
-        .pause_req      (tab.pause_req),
-        .idle           (engine_idle[engine]),
+        .pause          (pause),
+        .halted         (engine_halted[engine]),
+        .decide         (engine_decide[engine]),
         .rd_req_valid   (rd_req_valid[engine]),
         .rd_req_ready   (rd_req_ready[engine]),
         .rd_req_cell    (rd_req_cell[engine]),

@@ -12,6 +12,7 @@ module ndp_scan_engine
     input logic               rst_n,
     input logic [  GEN_W-1:0] cfg_generation,
     input logic [STATE_W-1:0] cfg_start_state,
+    input logic               bank,             // small tables in use
 
     // COMMANDS AND HAND-BACK
     input  logic      cmd_valid,
@@ -23,8 +24,9 @@ module ndp_scan_engine
     output logic      release_dir,
 
     // PAUSE
-    input  logic pause_req,
-    output logic idle,
+    input  logic pause,
+    output logic halted,  // no table read until the pause ends
+    output logic decide,
 
     // PACKET BUFFER READS
     output logic              rd_req_valid,
@@ -64,7 +66,7 @@ module ndp_scan_engine
   localparam int LOAD_SEL = CLASSES;
   localparam logic [JOB_COUNT_W-1:0] JOBQ_FULL = JOB_COUNT_W'(JOB_DEPTH);
 
-  typedef enum logic [2:0] {
+  typedef enum logic [3:0] {
     CT_IDLE,
     CT_RUN,
     CT_DRAIN,
@@ -72,7 +74,8 @@ module ndp_scan_engine
     CT_FINISH,
     CT_HANDOFF,
     CT_PUSH,
-    CT_RELEASE
+    CT_RELEASE,
+    CT_ABANDON
   } ctl_e;
 
   typedef enum logic [2:0] {
@@ -93,17 +96,21 @@ module ndp_scan_engine
   logic                           open;  // service period in progress
   logic                           quiet;
   logic                           cmd_take;
-  logic                           cmd_fetch;
   logic                           fetch_job_ready;
   logic                           fetch_idle;
+  logic                           fetch_flush;
   queued_job_t                    jobq_in;
   queued_job_t                    head;
   logic                           jobq_valid;
   logic                           jobq_pop;
-  /* verilator lint_off UNUSEDSIGNAL */  // FIFO status kept for the bound checker
   logic                           jobq_in_ready;
-  /* verilator lint_on UNUSEDSIGNAL */
   logic         [JOB_COUNT_W-1:0] jobq_count;
+  logic                           next_valid;
+  logic                           next_take;
+  /* verilator lint_off UNUSEDSIGNAL */  // the prefetch reads only the payload fields
+  queued_job_t                    next;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic                           abandon_done;
 
   // DIRECTION AND JOB STATE
   ctl_e                           ctl;
@@ -111,6 +118,7 @@ module ndp_scan_engine
   job_mode_e                      job_mode;
   logic                           job_restarted;
   logic                           job_gen_restart;
+  logic         [      GEN_W-1:0] job_gen;
   logic         [    STATE_W-1:0] job_start_state;
   scan_dir_t                      fresh_ctx;
   scan_dir_t                      stale_ctx;
@@ -141,21 +149,11 @@ module ndp_scan_engine
   logic         [     LANE_W-1:0] beat_lo;
   logic         [     LANE_W-1:0] beat_hi;
   logic                           beat_last;
-  logic                           stream_on;
-  logic                           lane_fresh;
-  logic         [     LANE_W-1:0] lane_ptr;
-  logic         [     LANE_W-1:0] lane;
-  logic                           lane_end;
-  logic                           produce;
-  logic         [      LEN_W-1:0] stream_off;
 
   logic                           byte_valid;
   logic         [            7:0] byte_value;
   logic         [      LEN_W-1:0] byte_off;
   logic                           byte_last;
-  logic                           byte_ready;
-
-  logic         [    CLASS_W-1:0] class_map                                       [256];
   logic         [    CLASS_W-1:0] byte_class;
 
   logic                           sel_valid;
@@ -185,7 +183,6 @@ module ndp_scan_engine
   logic         [           31:0] crc;
 
   // RETRANSMISSION CHECK
-  logic                           decide;
   logic                           retrans_active;
   logic         [    STATE_W-1:0] retrans_state;
   logic                           retrans_restarted;
@@ -193,15 +190,11 @@ module ndp_scan_engine
   logic                           crc_restart;
 
   // COMMAND INTAKE
-  // A new service period is taken only by a quiet engine and never while a
-  // pause is requested. Commands of an open period are always taken, because
-  // the pause waits for that period to end.
+  // A new service period is taken only by a quiet engine. Commands are taken
+  // during a pause too, since no job is decided until it ends.
   assign quiet = (ctl == CT_IDLE) && !jobq_valid && fetch_idle && !out_valid;
-  assign cmd_ready = rst_n && (jobq_count != JOBQ_FULL) && fetch_job_ready &&
-                     (open || (!pause_req && quiet));
+  assign cmd_ready = rst_n && (jobq_count != JOBQ_FULL) && (open || quiet);
   assign cmd_take = cmd_valid && cmd_ready;
-  assign cmd_fetch = (cmd.job.pay_len != '0) && (cmd.job.kind != SK_EMPTY);
-  assign idle = quiet && !open;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -215,33 +208,42 @@ module ndp_scan_engine
   assign jobq_in.last    = cmd.last;
   assign jobq_in.job_end = cmd.job.seq + 32'(cmd.job.pay_len) + 32'(cmd.job.flags[TCP_FIN]);
 
-  ndp_fifo #(
+  // The prefetch reads the queue through its own cursor, which an abandoned
+  // job moves back to the head so that the job is fetched again.
+  ndp_scan_jobs #(
       .WIDTH($bits(queued_job_t)),
       .DEPTH(JOB_DEPTH)
   ) u_jobs (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .in_valid (cmd_take),
-      .in_ready (jobq_in_ready),
-      .in_data  (jobq_in),
-      .out_valid(jobq_valid),
-      .out_ready(jobq_pop),
-      .out_data (head),
-      .count    (jobq_count)
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .in_valid  (cmd_take),
+      .in_ready  (jobq_in_ready),
+      .in_data   (jobq_in),
+      .head_valid(jobq_valid),
+      .head_pop  (jobq_pop),
+      .head_data (head),
+      .next_valid(next_valid),
+      .next_take (next_take),
+      .next_data (next),
+      .rewind    (abandon_done),
+      .count     (jobq_count)
   );
 
   // PREFETCH
+  assign next_take = next_valid && fetch_job_ready && !fetch_flush;
+
   ndp_scan_fetch #(
       .BEATS(BEATS)
   ) u_fetch (
       .clk        (clk),
       .rst_n      (rst_n),
-      .job_valid  (cmd_take),
+      .flush      (fetch_flush),
+      .job_valid  (next_take),
       .job_ready  (fetch_job_ready),
-      .job_fetch  (cmd_fetch),
-      .job_handle (cmd.job.handle),
-      .job_pay_off(cmd.job.pay_off),
-      .job_pay_len(cmd.job.pay_len),
+      .job_fetch  ((next.job.pay_len != '0) && (next.job.kind != SK_EMPTY)),
+      .job_handle (next.job.handle),
+      .job_pay_off(next.job.pay_off),
+      .job_pay_len(next.job.pay_len),
       .req_valid  (rd_req_valid),
       .req_ready  (rd_req_ready),
       .req_cell   (rd_req_cell),
@@ -259,8 +261,8 @@ module ndp_scan_engine
   );
 
   // JOB DECISION
-  // The generation is compared as each job is decided, which is after any
-  // table swap has settled because a swap waits for every period to end. A
+  // The generation is compared as each job is decided. No job is decided
+  // during a pause, so the comparison never straddles a table swap. A
   // retransmission leaves a stale direction as stored, so the restart falls
   // to the next job of another kind. A new connection replaces the scan part
   // before the blocked check, which keeps it clear of the block point of the
@@ -285,7 +287,8 @@ module ndp_scan_engine
   assign head_flagged = !head_pseudo && !head_blocked && head.job.restart;
   assign head_fetched = (head.job.pay_len != '0) && (head.job.kind != SK_EMPTY);
   assign head_scan = !head_blocked && head_fetched;
-  assign run_start = (ctl == CT_IDLE) && jobq_valid && head_scan;
+  assign decide = (ctl == CT_IDLE) && jobq_valid && !pause;
+  assign run_start = decide && head_scan;
   assign head_state = point_state(head_ctx.point);
   assign start_state = (head.job.kind == SK_RETRANS) ? retrans_state :
                        (head.job.kind == SK_RESTART || head_flagged) ? cfg_start_state : head_state;
@@ -305,7 +308,7 @@ module ndp_scan_engine
     end else begin
       unique case (ctl)
         CT_IDLE: begin
-          if (jobq_valid) begin
+          if (decide) begin
             if (head_scan) begin
               ctl <= CT_RUN;
             end else if (head_blocked && head_fetched) begin
@@ -316,7 +319,9 @@ module ndp_scan_engine
           end
         end
         CT_RUN: begin
-          if (step && sel_last && !sel_load) begin
+          if (pause) begin
+            ctl <= CT_ABANDON;
+          end else if (step && sel_last && !sel_load) begin
             ctl <= CT_DRAIN;
           end
         end
@@ -358,6 +363,12 @@ module ndp_scan_engine
             ctl <= CT_IDLE;
           end
         end
+        CT_ABANDON: begin
+          if (abandon_done) begin
+            ctl <= CT_IDLE;
+          end
+        end
+        default: ctl <= CT_IDLE;
       endcase
     end
   end
@@ -370,8 +381,16 @@ module ndp_scan_engine
     end
   end
 
-  assign done_valid = (ctl == CT_HANDOFF);
-  assign done_ctx   = ctx;
+  assign done_valid   = (ctl == CT_HANDOFF);
+  assign done_ctx     = ctx;
+
+  // ABANDON
+  // A pause stops the loop at a byte boundary. The job in progress drops its
+  // beats, bytes and hits and is decided and fetched again after the pause,
+  // so nothing of the abandoned pass reaches its verdict.
+  assign fetch_flush  = (ctl == CT_ABANDON);
+  assign abandon_done = (ctl == CT_ABANDON) && fetch_idle && resolver_idle;
+  assign halted       = (ctl != CT_RUN) && (ctl != CT_DRAIN) && (ctl != CT_ABANDON);
 
   // JOB REGISTERS
   always_ff @(posedge clk) begin
@@ -380,8 +399,10 @@ module ndp_scan_engine
       job_restarted   <= 1'b0;
       job_gen_restart <= 1'b0;
       job_start_state <= '0;
-    end else if ((ctl == CT_IDLE) && jobq_valid) begin
+      job_gen         <= '0;
+    end else if (decide) begin
       job_gen_restart <= head_stale;
+      job_gen         <= cfg_generation;
       job_start_state <= start_state;
       if (head.job.kind == SK_RETRANS) begin
         job_restarted <= !head_blocked && retrans_restarted;
@@ -429,7 +450,7 @@ module ndp_scan_engine
       ctx <= '0;
     end else if (cmd_take && cmd.start) begin
       ctx <= cmd.ctx;
-    end else if ((ctl == CT_IDLE) && jobq_valid && !head_pseudo && !head_blocked) begin
+    end else if (decide && !head_pseudo && !head_blocked) begin
       ctx <= head_ctx;
       if (head.job.kind != SK_RETRANS) begin
         ctx.point[PT_RESTART_BIT] <= 1'b0;
@@ -443,73 +464,51 @@ module ndp_scan_engine
     end else if (ctx_commit && (job_mode == JM_SCAN) && !head_pseudo &&
                  (head.job.kind == SK_INORDER)) begin
       ctx <= ctx_scanned;
+    end else if (abandon_done && (job_mode == JM_SCAN) && !head_pseudo) begin
+      // The decision consumed the restarted bit, and the job will be decided again.
+      ctx.point[PT_RESTART_BIT] <= job_restarted;
     end
   end
 
   // BYTE STREAM
   // The first byte of a job follows the load token, which reads the row of
   // the job's start state.
-  assign lane       = lane_fresh ? beat_lo : lane_ptr;
-  assign lane_end   = (lane == beat_hi);
-  assign byte_ready = !byte_valid || sel_ready;
-  assign produce    = stream_on && beat_valid && byte_ready;
-  assign beat_ready = (ctl == CT_SKIP) || (produce && lane_end);
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      stream_on  <= 1'b0;
-      lane_fresh <= 1'b1;
-      lane_ptr   <= '0;
-      stream_off <= '0;
-    end else if (run_start) begin
-      stream_on  <= 1'b1;
-      lane_fresh <= 1'b1;
-      stream_off <= '0;
-    end else if (produce) begin
-      lane_fresh <= lane_end;
-      lane_ptr   <= lane + LANE_W'(1'b1);
-      stream_off <= stream_off + LEN_W'(1'b1);
-      if (lane_end && beat_last) begin
-        stream_on <= 1'b0;
-      end
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      byte_valid <= 1'b0;
-    end else if (byte_ready) begin
-      byte_valid <= produce;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (produce) begin
-      byte_value <= beat_data[lane*8+:8];
-      byte_off   <= stream_off;
-      byte_last  <= lane_end && beat_last;
-    end
-  end
-
-  // CLASS MAP
-  always_ff @(posedge clk) begin
-    if (cmap_we) begin
-      for (int lane_index = 0; lane_index < KEEP_W; lane_index++) begin
-        class_map[{cmap_index, LANE_W'(lane_index)}] <= cmap_data[lane_index];
-      end
-    end
-  end
-
-  assign byte_class = class_map[byte_value];
+  ndp_scan_bytes #(
+      .LANE_W(LANE_W)
+  ) u_bytes (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .start     (run_start),
+      .flush     (ctl == CT_ABANDON),
+      .beat_valid(beat_valid),
+      .beat_ready(beat_ready),
+      .beat_skip ((ctl == CT_SKIP) || (ctl == CT_ABANDON)),
+      .beat_data (beat_data),
+      .beat_lo   (beat_lo),
+      .beat_hi   (beat_hi),
+      .beat_last (beat_last),
+      .cmap_bank (bank),
+      .cmap_we   (cmap_we),
+      .cmap_index(cmap_index),
+      .cmap_data (cmap_data),
+      .byte_valid(byte_valid),
+      .byte_take (sel_ready),
+      .byte_value(byte_value),
+      .byte_class(byte_class),
+      .byte_off  (byte_off),
+      .byte_last (byte_last)
+  );
 
   // CLASS SELECT
-  assign sel_ready  = !sel_valid || step;
+  assign sel_ready = !sel_valid || step;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       sel_valid <= 1'b0;
       sel_load  <= 1'b0;
       sel       <= '0;
+    end else if (ctl == CT_ABANDON) begin
+      sel_valid <= 1'b0;
     end else if (run_start) begin
       sel_valid <= 1'b1;
       sel_load  <= 1'b1;
@@ -535,7 +534,7 @@ module ndp_scan_engine
   // DFA LOOP
   // Only the row read, the registered one-hot select and the address input
   // sit between two reads. Every other use of the entry is registered first.
-  assign step = sel_valid && (ctl == CT_RUN) && !hold;
+  assign step = sel_valid && (ctl == CT_RUN) && !hold && !pause;
 
   always_comb begin
     next_entry = '0;
@@ -575,7 +574,6 @@ module ndp_scan_engine
   );
 
   // RETRANSMISSION CHECK
-  assign decide = (ctl == CT_IDLE) && jobq_valid;
   assign retrans_active = !head_pseudo && !head_blocked && (head.job.kind == SK_RETRANS);
 
   ndp_scan_verify u_verify (
@@ -632,7 +630,7 @@ module ndp_scan_engine
     verdict.verdict   = VD_FORWARD;
     verdict.reason    = RSN_NONE;
     verdict.action    = RA_ALERT;
-    verdict.gen       = cfg_generation;
+    verdict.gen       = job_gen;
     verdict.restarted = job_restarted;
     case (job_mode)
       JM_SCAN, JM_RETRANS: begin

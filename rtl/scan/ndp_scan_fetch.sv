@@ -6,6 +6,7 @@ module ndp_scan_fetch
 ) (
     input logic clk,
     input logic rst_n,
+    input logic flush,  // stop the walk; reads in flight still return
 
     // JOBS
     input  logic              job_valid,
@@ -95,7 +96,7 @@ module ndp_scan_fetch
   assign job_end = LEN_W'(job_pay_off) + job_pay_len - LEN_W'(1'b1);
 
   // ISSUE
-  assign issue = busy && cell_ok && (inflight < CREDITS) && (!req_valid || req_ready);
+  assign issue = busy && !flush && cell_ok && (inflight < CREDITS) && (!req_valid || req_ready);
   assign link_only = beat < first_beat;
   assign crossing = link_only || (beat[1:0] == 2'd3);
   assign beat_next = link_only ? first_beat : beat + BEAT_W'(1'b1);
@@ -108,6 +109,11 @@ module ndp_scan_fetch
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
+      busy       <= 1'b0;
+      cell_ok    <= 1'b0;
+      cell_fresh <= 1'b0;
+      link_ok    <= 1'b0;
+    end else if (flush) begin
       busy       <= 1'b0;
       cell_ok    <= 1'b0;
       cell_fresh <= 1'b0;

@@ -9,6 +9,7 @@ module ndp_scan_table
     parameter int MLIST_ADDR_W  = $clog2(IMG_MLIST_BEATS)
 ) (
     input logic clk,
+    input logic bank, // accept and match-list bank in use
 
     // LOADER WRITES
     input logic              row_we,
@@ -51,40 +52,56 @@ module ndp_scan_table
       .b_rdata(row_rdata[1])
   );
 
-  // ACCEPT TABLE
-  ndp_ram_dp #(
-      .WIDTH (DATA_W),
-      .DEPTH (ACCEPT_ROWS),
-      .ADDR_W(ACCEPT_ADDR_W)
-  ) u_accept (
-      .clk    (clk),
-      .we     (accept_we),
-      .waddr  (wr_index[ACCEPT_ADDR_W-1:0]),
-      .wdata  (wr_data),
-      .a_re   (accept_re[0]),
-      .a_addr (accept_addr[0]),
-      .a_rdata(accept_rdata[0]),
-      .b_re   (accept_re[1]),
-      .b_addr (accept_addr[1]),
-      .b_rdata(accept_rdata[1])
-  );
+  // ACCEPT TABLE AND MATCH LIST
+  // Two banks each. The loader writes the bank not in use while the engines
+  // read the other, so its writes never take a read port from them. The bank
+  // only changes while no engine reads.
+  logic [DATA_W-1:0] accept_bank_rdata[2][2];
+  logic [DATA_W-1:0] mlist_bank_rdata [2][2];
 
-  // MATCH LIST
-  ndp_ram_dp #(
-      .WIDTH (DATA_W),
-      .DEPTH (MLIST_ROWS),
-      .ADDR_W(MLIST_ADDR_W)
-  ) u_mlist (
-      .clk    (clk),
-      .we     (mlist_we),
-      .waddr  (wr_index[MLIST_ADDR_W-1:0]),
-      .wdata  (wr_data),
-      .a_re   (mlist_re[0]),
-      .a_addr (mlist_addr[0]),
-      .a_rdata(mlist_rdata[0]),
-      .b_re   (mlist_re[1]),
-      .b_addr (mlist_addr[1]),
-      .b_rdata(mlist_rdata[1])
-  );
+  for (genvar copy_bank = 0; copy_bank < 2; copy_bank++) begin : g_bank
+    logic in_use;
+
+    assign in_use = (bank == 1'(copy_bank));
+
+    ndp_ram_dp #(
+        .WIDTH (DATA_W),
+        .DEPTH (ACCEPT_ROWS),
+        .ADDR_W(ACCEPT_ADDR_W)
+    ) u_accept (
+        .clk    (clk),
+        .we     (accept_we && !in_use),
+        .waddr  (wr_index[ACCEPT_ADDR_W-1:0]),
+        .wdata  (wr_data),
+        .a_re   (accept_re[0] && in_use),
+        .a_addr (accept_addr[0]),
+        .a_rdata(accept_bank_rdata[copy_bank][0]),
+        .b_re   (accept_re[1] && in_use),
+        .b_addr (accept_addr[1]),
+        .b_rdata(accept_bank_rdata[copy_bank][1])
+    );
+
+    ndp_ram_dp #(
+        .WIDTH (DATA_W),
+        .DEPTH (MLIST_ROWS),
+        .ADDR_W(MLIST_ADDR_W)
+    ) u_mlist (
+        .clk    (clk),
+        .we     (mlist_we && !in_use),
+        .waddr  (wr_index[MLIST_ADDR_W-1:0]),
+        .wdata  (wr_data),
+        .a_re   (mlist_re[0] && in_use),
+        .a_addr (mlist_addr[0]),
+        .a_rdata(mlist_bank_rdata[copy_bank][0]),
+        .b_re   (mlist_re[1] && in_use),
+        .b_addr (mlist_addr[1]),
+        .b_rdata(mlist_bank_rdata[copy_bank][1])
+    );
+  end
+
+  for (genvar port = 0; port < 2; port++) begin : g_port
+    assign accept_rdata[port] = accept_bank_rdata[bank][port];
+    assign mlist_rdata[port]  = mlist_bank_rdata[bank][port];
+  end
 
 endmodule

@@ -10,9 +10,11 @@ rtl/common/ndp_ram_dp.sv
 rtl/common/ndp_ram_sp.sv
 rtl/common/ndp_rr_arb.sv
 rtl/scan/ndp_scan.sv
+rtl/scan/ndp_scan_bytes.sv
 rtl/scan/ndp_scan_crc.sv
 rtl/scan/ndp_scan_engine.sv
 rtl/scan/ndp_scan_fetch.sv
+rtl/scan/ndp_scan_jobs.sv
 rtl/scan/ndp_scan_resolver.sv
 rtl/scan/ndp_scan_table.sv
 rtl/scan/ndp_scan_verify.sv

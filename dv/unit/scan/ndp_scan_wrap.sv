@@ -37,6 +37,7 @@ module ndp_scan_wrap
   input  logic [11:0]                         tab_wr_index,
   input  logic [DATA_W-1:0]                   tab_wr_data,
   input  logic                                tab_pause_req,
+  input  logic                                tab_swap,
   output logic                                tab_paused,
 
   output logic                                restart_evt
@@ -75,6 +76,12 @@ module ndp_scan_wrap
   assign tab.wr_index  = tab_wr_index;
   assign tab.wr_data   = tab_wr_data;
   assign tab.pause_req = tab_pause_req;
+  assign tab.swap      = tab_swap;
+  // The testbench plays the loader, whose view is the configuration it drives.
+  cfg_t cfg_fields;
+  assign cfg_fields      = cfg_t'(cfg);
+  assign tab.generation  = cfg_fields.generation;
+  assign tab.start_state = cfg_fields.start_state;
   assign tab_paused    = tab.paused;
 
   ndp_scan u_scan (

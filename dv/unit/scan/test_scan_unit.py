@@ -76,6 +76,7 @@ class ScanBench:
         dut.done_ready.value = 0
         dut.tab_wr_valid.value = 0
         dut.tab_pause_req.value = 0
+        dut.tab_swap.value = 0
         dut.rd_rsp_valid.value = 0
         self.pbuf = PacketBuffer(dut, seeded(self.rng.random(), "pbuf"), self.cycles)
         self.verdict = Sink(dut.clk, dut.verdict_valid, dut.verdict_ready, dut.verdict_data,
@@ -88,20 +89,60 @@ class ScanBench:
         dut.rst_n.value = 1
         await self.load_tables()
 
-    async def load_tables(self):
+    async def load_tables(self, dfa=None, rows=None):
+        """Loader protocol: small tables into the idle bank, rows in a pause, swap, resume.
+
+        Returns the cycles from the pause request to its end."""
+        dfa = dfa or self.dfa
+        await self.write_small(dfa)
+        requested = await self.pause()
+        await self.swap(dfa, rows)
+        return self.cycles.now - 1 - requested
+
+    def beats(self, dfa):
+        image = dfa.image()
+        return [int.from_bytes(image[64 * i:64 * i + 64], "little") for i in range(len(image) // 64)]
+
+    async def write_small(self, dfa):
+        beats = self.beats(dfa)
+        small = [(T.TW_CMAP, i, beats[1 + i]) for i in range(4)]
+        small += [(T.TW_ACCEPT, i, beats[5 + i]) for i in range(128)]
+        small += [(T.TW_MLIST, i, beats[133 + i]) for i in range(32)]
+        await self.write_tables(small)
+
+    async def pause(self):
         dut = self.dut
-        image = self.dfa.image()
-        beats = [int.from_bytes(image[64 * i:64 * i + 64], "little") for i in range(len(image) // 64)]
+        requested = self.cycles.now
         dut.tab_pause_req.value = 1
         for _ in range(1000):
             await RisingEdge(dut.clk)
             if int(dut.tab_paused.value):
                 break
         assert int(dut.tab_paused.value), "tab.paused never rose"
-        writes = [(T.TW_CMAP, i, beats[1 + i]) for i in range(4)]
-        writes += [(T.TW_ACCEPT, i, beats[5 + i]) for i in range(128)]
-        writes += [(T.TW_MLIST, i, beats[133 + i]) for i in range(32)]
-        writes += [(T.TW_ROW, s, beats[IMG_ROW_BASE + s]) for s in range(self.dfa.n_states)]
+        self.pause_entry = self.cycles.now - requested
+        return requested
+
+    async def swap(self, dfa, rows=None):
+        """Rows one a cycle, the swap pulse, then the new generation and start state in the
+        cycle the pause request falls, as the loader does."""
+        dut = self.dut
+        beats = self.beats(dfa)
+        count = rows or dfa.n_states
+        await self.write_tables([(T.TW_ROW, s, beats[IMG_ROW_BASE + s] if s < dfa.n_states else 0)
+                                 for s in range(count)])
+        dut.tab_swap.value = 1
+        await RisingEdge(dut.clk)
+        dut.tab_swap.value = 0
+        if dfa is not self.dfa:
+            self.dfa = dfa
+            self.cfg["generation"] = (self.cfg["generation"] + 1) & 0xFF
+            self.cfg["start_state"] = dfa.start
+            dut.cfg.value = T.CFG.pack(self.cfg)
+        dut.tab_pause_req.value = 0
+        await RisingEdge(dut.clk)
+
+    async def write_tables(self, writes):
+        dut = self.dut
         for select, index, data in writes:
             dut.tab_wr_valid.value = 1
             dut.tab_wr_sel.value = select
@@ -109,8 +150,6 @@ class ScanBench:
             dut.tab_wr_data.value = data
             await RisingEdge(dut.clk)
         dut.tab_wr_valid.value = 0
-        dut.tab_pause_req.value = 0
-        await RisingEdge(dut.clk)
 
     def on_verdict(self, word):
         verdict = T.VERDICT.unpack(word)
