@@ -4,6 +4,7 @@ module ndp_axi_arb
 (
     input logic clk,
     input logic rst_n,
+    input logic loader_first, // scanning paused for a table swap
 
     ndp_axi_if.slave  flow,
     ndp_axi_if.slave  loader,
@@ -40,8 +41,11 @@ module ndp_axi_arb
     loader.arid, loader.araddr, loader.arlen, loader.arsize, loader.arburst
   };
 
+  // Round robin, but the loader goes first while scanning waits for its
+  // rows. Misses still go out whenever the loader has no burst to issue.
   assign ar_space = (ar_count != SLICE_W'(SLICE));
-  assign ar_req = {loader.arvalid, flow.arvalid};
+  assign ar_req = (loader_first && loader.arvalid) ? CLIENTS'(1 << LOADER) :
+                  {loader.arvalid, flow.arvalid};
   assign ar_push = ar_space && (|ar_req);
   assign ar_pick = ar_grant[LOADER] ? ar_data[LOADER] : ar_data[FLOW];
 

@@ -348,11 +348,12 @@ module ndp_top
   );
 
   ndp_axi_arb u_axi_arb (
-    .clk   (clk),
-    .rst_n (rst_n),
-    .flow  (axi_flow),
-    .loader(axi_loader),
-    .dram  (axi_dram)
+    .clk         (clk),
+    .rst_n       (rst_n),
+    .loader_first(tab.pause_req),
+    .flow        (axi_flow),
+    .loader      (axi_loader),
+    .dram        (axi_dram)
   );
 
   // EVENTS
