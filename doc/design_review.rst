@@ -92,7 +92,8 @@ known issues, and the test is in the test plan.
        as a flagged restart.
      - ``test_retrans.ImageReloadRetransTest`` (records written before an
        image load rescan as a flagged restart with only the CRC compared);
-       the swap under traffic is not built yet.
+       unit test ``test_scan_swap.swap_during_retrans_rescan`` (a swap in
+       the middle of a rescan); the top-level ``test_swap`` tests.
    * - L4
      - Four flows with held segments pinned a whole set, and the
        retransmissions that would fill their gaps queued behind MSHRs that
@@ -118,9 +119,14 @@ known issues, and the test is in the test plan.
      - A swap's 4,096 row reads share the read channel with misses, so the
        pause passes 4,300 cycles.
      - critical
-     - The loader stages 256 rows before pausing and has priority on the read
-       address channel; misses continue behind it.
-     - Not built yet (swap under traffic).
+     - The loader stages at least 640 rows before pausing (four read beats a
+       miss since P1) and has priority on the read address channel during
+       the pause; misses continue behind it. Engines stop at a byte
+       boundary and rescan the packet in progress after the pause.
+     - Unit tests ``test_scan_swap.pause_length`` (4,096 rows with every
+       engine busy) and ``swap_mid_packet_rescan``; the top-level
+       ``test_swap`` tests measure the pause at line rate with cached IMIX
+       and with 30% random SYNs.
    * - B2
      - Tags, pins and cell counts took about eight accesses per minimum-size
        packet on single-port arrays.
@@ -140,7 +146,9 @@ known issues, and the test is in the test plan.
        drain.
      - major
      - Restart alerts are one beat.
-     - Alert format; swap test not built yet.
+     - Alert format; restart events counted in the unit test
+       ``test_scan_swap.swap_mid_packet_rescan``; the top-level ``test_swap``
+       tests count restart alerts against the model.
    * - B5
      - Least-queued binding overloaded one engine with three backlogged
        flows.

@@ -148,7 +148,10 @@ The AXI4 master uses ID bit 5 to separate clients: 0 for the flow table
 (bits 4:0 name the MSHR of a read or the write-back slot of a write), 1 for
 the image loader (ID 6'h20 only, so its reads return in order). Reads and
 writes to different addresses are not ordered by the block; it never keeps
-a read and a write to the same bucket or record in flight at once.
+a read and a write to the same bucket or record in flight at once. The two
+clients take turns on the read address channel, except while scanning is
+paused for a table swap, when the loader's bursts go first and flow-table
+reads are issued whenever the loader has none.
 
 Reason codes
 ------------
@@ -629,6 +632,59 @@ The DFA is unanchored: the image builder makes it so. Each loaded image
 advances the generation by one. A bad magic, a state count of 0 or above
 4,096, or an AXI error response sets ``STATUS.load_error`` and stops the load.
 
+Table swap
+~~~~~~~~~~
+
+An image may be loaded while traffic flows. Software writes ``IMAGE_BASE``
+and then ``CMD`` bit 1. ``STATUS.load_busy`` stays set until the load ends,
+which sets ``INT_STATUS.load_done`` (or ``load_error``). The load runs as
+follows.
+
+#. The loader reads the image in bursts of up to 64 beats that do not cross
+   a 4 KB page, with several bursts outstanding.
+#. The class map, accept table and match list are double-buffered. The
+   loader writes them into the bank that is not in use while the engines
+   go on scanning with the other bank and the old rows.
+#. Transition rows are staged on chip. Once at least 640 rows are staged,
+   or the whole image has arrived if it holds fewer, the loader pauses the
+   engines. The staged rows cover the read beats that misses take during
+   the pause, four for each miss.
+#. During the pause the loader writes one row a cycle into every table
+   copy. It then switches the class map, accept table and match list to
+   the new bank, ``GENERATION`` advances by one and ``START_STATE`` takes
+   the header's start state. Both registers change at the same clock edge
+   at which the pause request falls, so no job is decided with the new
+   tables and the old generation.
+
+The pause lasts from the cycle the loader raises its pause request to the
+cycle it drops it (``tab.pause_req`` of ``ndp_top``). For an image of 4,096
+states it must not exceed 4,300 cycles with traffic at line rate. The pause
+depends on DRAM returning the loader's beats at close to one a cycle, which
+its priority on the read address channel provides. No frame is dropped
+because of a load: ingress and the flow pipeline keep running, and jobs
+wait in their queues.
+
+Every engine stops at a byte boundary within a few cycles of the pause
+request. A packet whose scan has begun but not ended is abandoned: its
+matches, CRC and DFA state are discarded and it raises no alert. After the
+pause it is decided again and rescanned from its first payload byte, so
+its verdict and record are those of the new image. A packet whose scan
+ended before the pause keeps its verdict.
+
+A verdict carries the generation that was current when its job was
+decided, and alerts report that generation. In each flow direction the
+verdicts of the old generation come before those of the new one. The first
+job of a direction decided after the swap, an abandoned packet included,
+restarts at the new start state with a restart alert as given under
+Engines and verdicts, and a retransmission rescans from the start state as
+a flagged restart with only its CRCs compared.
+
+A bad header, or an error response before the pause, leaves the tables in
+use, the generation and the start state unchanged. An error response
+during the pause ends it with the rows partly written and the generation
+unchanged. ``STATUS.image_valid`` then stays clear and software must load
+an image again.
+
 Engines and verdicts
 ~~~~~~~~~~~~~~~~~~~~
 
@@ -772,8 +828,8 @@ Registers are 32 bits at byte offsets. Reserved bits read 0. Unmapped and
 unaligned addresses read 0 and ignore writes, and every access gets an OKAY
 response. AW and W may arrive in either order. The low six bits of
 ``IMAGE_BASE`` are ignored (images are beat aligned). ``STATUS.image_valid``
-clears at the first table write of a load and is set again when the load is
-done.
+clears at the first row write of a load, when the pause begins, and is set
+again when the load is done.
 
 .. list-table::
    :header-rows: 1
@@ -992,8 +1048,6 @@ built to them.
   offending direction's end when valid, else the offending segment's
   sequence. The RST to the sender carries the reverse direction's end when
   valid, else the offending segment's ACK.
-* Table swap. The loader stages at least 640 rows before it pauses the
-  engines, because a miss reads four beats (two of bucket, two of record).
 
 Limits
 ------

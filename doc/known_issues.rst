@@ -16,17 +16,16 @@ Features not built yet
   is retired, so a full bucket stays full until a table clear.
 * A miss to a flow whose record is being written back waits for that write
   and reads DRAM, instead of taking the record from the write-back buffer.
-* The table swap under traffic is not built. An image load must be issued
-  while no traffic flows; the loader stages 256 rows, not the 640 that the
-  review of the two-beat buckets asks for.
 * Held segments pinning at most three ways of a set (review case P2) and the
   freeing of a closed flow's held segments (C4) wait for the out-of-order
   table.
 * RRESP and BRESP errors on the flow table's reads and writes are ignored.
 * The 50 Gb/s and 10 Gb/s IMIX targets over 200,000 cycles (with 32
   backlogged flows and the per-engine load and queue depth of review case
-  B5), the 30% random-SYN target and the table-swap pause target have no test
-  yet.
+  B5) and the 30% random-SYN target have no test yet. The table-swap pause
+  has been measured only in the scan unit testbench, which writes the rows
+  itself at one a cycle, so the loader's share under DRAM latency and miss
+  traffic waits for the top-level swap tests.
 
 Verification gaps
 -----------------
@@ -56,8 +55,6 @@ Timing
   confirmed.
 * The write-address select of ``ndp_ram_dp`` sits in the DFA table loop; the
   loop still closes with +698 ps unbuffered.
-* The image loader releases the scan pause one cycle before the generation
-  and start state advance; the engines tolerate the skew.
 
 Limits of the specification
 ---------------------------
@@ -69,6 +66,9 @@ Limits of the specification
   CRC-32C passes (``test_retrans.ForgedCrcTest`` shows it).
 * A retransmission of records written before an image load is rescanned
   from the start state with only its CRCs compared.
+* A load that ends with an error response during the pause leaves the rows
+  partly written. Scanning resumes on them until software loads an image
+  again.
 * IPv6 flows of one bucket whose keys differ only in the bits kept in the
   record cost up to four record reads on a miss.
 * Software must not load more images than the generation counts (256) within

@@ -56,11 +56,13 @@ the host only after its verdict. Alerts leave on a 128-bit stream.
   packets dropped), per-class drop and host counters, match and restart
   alerts on the alert stream, and the egress streamer with tdest and tuser.
 - AXI4-Lite registers with counter snapshots and interrupts, and the image
-  loader, which reads a DFA image over AXI4 and writes every table copy at
-  once.
+  loader, which swaps a DFA image in under traffic: double-buffered small
+  tables, rows staged before a pause of the engines at a byte boundary and
+  written into every table copy at once, and the packet in progress
+  rescanned after it.
 
-Not built yet: holding out-of-order segments, RST generation, the aging
-sweep and the table swap under traffic (`doc/known_issues.rst`).
+Not built yet: holding out-of-order segments, RST generation and the aging
+sweep (`doc/known_issues.rst`).
 
 ## Measured results
 
