@@ -119,9 +119,9 @@ known issues, and the test is in the test plan.
      - A swap's 4,096 row reads share the read channel with misses, so the
        pause passes 4,300 cycles.
      - critical
-     - The loader stages at least 640 rows before pausing (four read beats a
-       miss since P1) and has priority on the read address channel during
-       the pause; misses continue behind it. Engines stop at a byte
+     - The loader stages at least 640 rows before pausing (C1) and has
+       priority on the read address channel during the pause; misses
+       continue behind it. Engines stop at a byte
        boundary and rescan the packet in progress after the pause.
      - Unit tests ``test_scan_swap.pause_length`` (4,096 rows with every
        engine busy) and ``swap_mid_packet_rescan``; the top-level
@@ -218,8 +218,8 @@ write-back race with two-beat bucket reads held.
      - major
      - The loader stages at least 640 rows before it pauses the engines,
        and the parked descriptor store holds the backlog.
-     - Not built yet (swap under traffic); staging figure in the
-       specification.
+     - The loader's staging level (``a_pause_staged`` in the ndp_regs
+       checker); the top-level ``test_swap`` run with 30% random SYNs.
    * - C2
      - The end of the last forwarded segment loaded from a cleared N at a new
        flow's fill stays at 0 for half of all initial sequence numbers, and

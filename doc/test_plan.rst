@@ -128,6 +128,17 @@ Unit tests
        lists and actions, CRC-32C records, blocked directions, generation
        restarts, several engines with backpressure, and the order of done,
        verdict and release
+   * - ``dv/unit/scan`` (``test_scan_swap``)
+     - table swaps with the testbench as the loader:
+       ``swap_mid_packet_rescan`` (a pause in mid-packet, the packet rescanned
+       from its first byte in the new image with its record rewritten),
+       ``swap_during_retrans_rescan`` (a rescan abandoned and redone from the
+       new start state with only its CRC compared, storing nothing),
+       ``small_tables_double_buffered`` (small tables written under traffic
+       change no verdict before the swap), ``job_waiting_at_pause_end`` (a job
+       taken during the pause is decided with the new generation and start
+       state) and ``pause_length`` (every engine busy, 4,096 rows, the pause
+       and the engines' share of it)
    * - ``dv/unit/layout``
      - the bucket tag and flow record packed and unpacked at every field's
        limits (B3)
@@ -145,8 +156,9 @@ is written against the rule already in the specification.
 * A reset rule hit while the reverse direction has queued segments, both
   RSTs checked by tshark (R3); the RST after a retransmission and after a
   refill (P4, C2, C3).
-* A swap in mid-packet, in mid-retransmission and with unacknowledged
-  records (L3); the swap pause at line rate with cached IMIX and with 30%
-  random SYNs (B1, C1); restart alerts counted (B4).
+* At the top level (``test_swap``): a swap in mid-packet, in
+  mid-retransmission and with unacknowledged records (L3); the swap pause
+  at line rate with cached IMIX and with 30% random SYNs (B1, C1); restart
+  alerts counted (B4).
 * The 50 Gb/s IMIX target with 32 backlogged flows, with per-engine load and
   queue depth (B5).
