@@ -62,6 +62,8 @@ module ndp_regs_loader
   logic        [    BEAT_W-1:0] remaining;
   logic        [   BURST_W-1:0] page_room;
   logic        [   BURST_W-1:0] burst_len;
+  logic        [   BURST_W-1:0] burst_len_q;
+  logic                         issue_ok;  // room for the next burst
   logic                         issue;
 
   // READ DATA
@@ -89,12 +91,27 @@ module ndp_regs_loader
 
   // READ ISSUE
   // Bursts stop at 4 KB pages and are only issued when the staging buffer
-  // can take every beat, so read data is never refused.
+  // can take every beat, so read data is never refused. The next burst is
+  // sized a cycle ahead. An issue holds arvalid for at least a cycle, so the
+  // next issue always sees a size computed after the last one.
   assign remaining = limit - issued;
   assign page_room = BURST_W'(BURST_BEATS) - BURST_W'(next_addr[BEAT_SHIFT+:PAGE_BEATS_W]);
   assign burst_len = (remaining < BEAT_W'(page_room)) ? BURST_W'(remaining) : page_room;
-  assign issue = (state == LD_RUN) && !axi.arvalid && (issued != limit) && !hdr_bad &&
-                 (reserved + BEAT_W'(burst_len) <= BEAT_W'(STAGE_DEPTH));
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      issue_ok <= 1'b0;
+    end else begin
+      issue_ok <= (state == LD_RUN) && (issued != limit) &&
+                  (reserved + BEAT_W'(burst_len) <= BEAT_W'(STAGE_DEPTH));
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    burst_len_q <= burst_len;
+  end
+
+  assign issue = (state == LD_RUN) && !axi.arvalid && issue_ok && !hdr_bad;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -104,7 +121,7 @@ module ndp_regs_loader
     end else if (issue) begin
       axi.arvalid <= 1'b1;
       axi.araddr  <= next_addr;
-      axi.arlen   <= 8'(burst_len - BURST_W'(1));
+      axi.arlen   <= 8'(burst_len_q - BURST_W'(1));
     end else if (axi.arready) begin
       axi.arvalid <= 1'b0;
     end
@@ -212,7 +229,7 @@ module ndp_regs_loader
 
   // TABLE WRITES
   assign tab.swap   = (state == LD_SWAP);
-  assign write_go   = (state == LD_RUN) && stage_valid && (!row_phase || tab.paused);
+  assign write_go   = (state == LD_RUN) && header_ok && stage_valid && (!row_phase || tab.paused);
   assign last_write = write_go && (written == limit - BEAT_W'(2));
   assign stage_pop  = write_go || (state == LD_DRAIN);
 
@@ -273,8 +290,8 @@ module ndp_regs_loader
       hdr_check      <= beat_header;
 
       if (issue) begin
-        next_addr <= next_addr + (AXI_ADDR_W'(burst_len) << BEAT_SHIFT);
-        issued    <= issued + BEAT_W'(burst_len);
+        next_addr <= next_addr + (AXI_ADDR_W'(burst_len_q) << BEAT_SHIFT);
+        issued    <= issued + BEAT_W'(burst_len_q);
       end
       if (beat_take) begin
         received <= received + BEAT_W'(1);
@@ -285,7 +302,7 @@ module ndp_regs_loader
 
       // Staging entries are promised when a burst is issued and given back as
       // the header is read and as each beat is written to the tables.
-      reserved <= reserved + (issue ? BEAT_W'(burst_len) : '0) - (beat_header ? BEAT_W'(1) : '0)
+      reserved <= reserved + (issue ? BEAT_W'(burst_len_q) : '0) - (beat_header ? BEAT_W'(1) : '0)
                 - (write_go ? BEAT_W'(1) : '0);
 
       if (write_go) begin
