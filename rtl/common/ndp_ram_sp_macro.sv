@@ -160,23 +160,35 @@ module ndp_ram_sp_macro #(
   end
 
   // READ SELECT
+  // The row of the last read is kept one-hot, one copy for each 64 bits of
+  // the word, so the select that follows the macros needs no decode and each
+  // copy drives a small load. It sits in the DFA table loop.
   if (ROWS > 1) begin : g_rows
-    logic [           ROW_W-1:0] row_sel_q;  // row of the last read
-    /* verilator lint_off UNUSEDSIGNAL */  // pad bits of the last column
-    logic [COLS*MACRO_WIDTH-1:0] rdata_pad;
+    localparam int SLICE_BITS = 64;
+    localparam int SLICES = (COLS * MACRO_WIDTH + SLICE_BITS - 1) / SLICE_BITS;
+    localparam int PAD_W = SLICES * SLICE_BITS;
+
+    logic [SLICES-1:0][ROWS-1:0] row_hot_q;
+    logic [ PAD_W-1:0]           tile_wide [ROWS];
+    /* verilator lint_off UNUSEDSIGNAL */  // pad bits of the last slice
+    logic [ PAD_W-1:0]           rdata_pad;
     /* verilator lint_on UNUSEDSIGNAL */
 
     always_ff @(posedge clk) begin
       if (en && !we) begin
-        row_sel_q <= row_sel;
+        for (int slice = 0; slice < SLICES; slice++) begin
+          row_hot_q[slice] <= ROWS'(1) << row_sel;
+        end
       end
     end
 
     always_comb begin
       rdata_pad = '0;
       for (int row = 0; row < ROWS; row++) begin
-        if (row_sel_q == ROW_W'(row)) begin
-          rdata_pad = tile_rdata[row];
+        tile_wide[row] = PAD_W'(tile_rdata[row]);
+        for (int slice = 0; slice < SLICES; slice++) begin
+          rdata_pad[slice*SLICE_BITS+:SLICE_BITS] |=
+              tile_wide[row][slice*SLICE_BITS+:SLICE_BITS] & {SLICE_BITS{row_hot_q[slice][row]}};
         end
       end
     end
