@@ -664,20 +664,22 @@ its priority on the read address channel provides. No frame is dropped
 because of a load: ingress and the flow pipeline keep running, and jobs
 wait in their queues.
 
-Every engine stops at a byte boundary within a few cycles of the pause
-request. A packet whose scan has begun but not ended is abandoned: its
-matches, CRC and DFA state are discarded and it raises no alert. After the
-pause it is decided again and rescanned from its first payload byte, so
-its verdict and record are those of the new image. A packet whose scan
-ended before the pause keeps its verdict.
+Every engine stops at the next byte boundary, two cycles after the pause
+request, and the tables pass to the loader once the packet-buffer reads
+already issued by the engines have returned. A packet whose scan has begun
+but not ended is abandoned: its matches, CRC and DFA state are discarded
+and it raises no alert. After the pause it is decided again and rescanned
+from its first payload byte, so its verdict and record are those of the
+new image. A packet whose scan ended before the pause keeps its verdict.
 
 A verdict carries the generation that was current when its job was
 decided, and alerts report that generation. In each flow direction the
 verdicts of the old generation come before those of the new one. The first
-job of a direction decided after the swap, an abandoned packet included,
-restarts at the new start state with a restart alert as given under
-Engines and verdicts, and a retransmission rescans from the start state as
-a flagged restart with only its CRCs compared.
+job of a direction decided after the swap that is not a retransmission, an
+abandoned packet included, restarts at the new start state with a restart
+alert as given under Engines and verdicts. A retransmission decided after
+the swap is rescanned from the start state as a flagged restart with only
+its CRCs compared.
 
 A bad header, or an error response before the pause, leaves the tables in
 use, the generation and the start state unchanged. An error response
