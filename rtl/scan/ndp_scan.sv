@@ -16,6 +16,7 @@ module ndp_scan
 
   localparam int ACCEPT_ADDR_W = $clog2(IMG_ACCEPT_BEATS);
   localparam int MLIST_ADDR_W = $clog2(IMG_MLIST_BEATS);
+  localparam int CMAP_LANE_W = $clog2(KEEP_W);
   localparam int VERDICT_DEPTH = 4;
   localparam int VERDICT_W = $bits(verdict_t);
   localparam int VQ_W = VERDICT_W + 1;
@@ -35,7 +36,7 @@ module ndp_scan
   logic                                             accept_we;
   logic                                             mlist_we;
   logic                                             cmap_we;
-  logic            [       KEEP_W-1:0][CLASS_W-1:0] cmap_data;
+  logic            [            255:0][CLASS_W-1:0] cmap_next;  // staged class map
 
   // PAUSE AND SWAP
   logic                                             pause;
@@ -47,20 +48,20 @@ module ndp_scan
 
   // ENGINE TABLE PORTS
   logic            [      ENGINES-1:0]              row_re;
-  logic            [      STATE_W-1:0]              row_addr        [ENGINES];
-  logic            [       DATA_W-1:0]              row_rdata       [ENGINES];
+  logic            [      STATE_W-1:0]              row_addr                       [ENGINES];
+  logic            [       DATA_W-1:0]              row_rdata                      [ENGINES];
   logic            [      ENGINES-1:0]              accept_re;
-  logic            [ACCEPT_ADDR_W-1:0]              accept_addr     [ENGINES];
-  logic            [       DATA_W-1:0]              accept_rdata    [ENGINES];
+  logic            [ACCEPT_ADDR_W-1:0]              accept_addr                    [ENGINES];
+  logic            [       DATA_W-1:0]              accept_rdata                   [ENGINES];
   logic            [      ENGINES-1:0]              mlist_re;
-  logic            [ MLIST_ADDR_W-1:0]              mlist_addr      [ENGINES];
-  logic            [       DATA_W-1:0]              mlist_rdata     [ENGINES];
+  logic            [ MLIST_ADDR_W-1:0]              mlist_addr                     [ENGINES];
+  logic            [       DATA_W-1:0]              mlist_rdata                    [ENGINES];
 
   // READ REQUESTS
   logic            [      ENGINES-1:0]              rd_req_valid;
   logic            [      ENGINES-1:0]              rd_req_ready;
-  logic            [       CELL_W-1:0]              rd_req_cell     [ENGINES];
-  logic            [              1:0]              rd_req_beat     [ENGINES];
+  logic            [       CELL_W-1:0]              rd_req_cell                    [ENGINES];
+  logic            [              1:0]              rd_req_beat                    [ENGINES];
   logic            [      ENGINES-1:0]              rd_grant;
   logic                                             rd_load;
   logic            [       CELL_W-1:0]              rd_cell_mux;
@@ -77,7 +78,7 @@ module ndp_scan
   // VERDICTS
   logic            [      ENGINES-1:0]              out_valid;
   logic            [      ENGINES-1:0]              out_ready;
-  verdict_t                                         out_verdict     [ENGINES];
+  verdict_t                                         out_verdict                    [ENGINES];
   logic            [      ENGINES-1:0]              out_gen_restart;
   logic            [      ENGINES-1:0]              vq_req;
   logic            [      ENGINES-1:0]              vq_grant;
@@ -116,16 +117,21 @@ module ndp_scan
   assign mlist_we  = wr_valid && (wr_sel == TW_MLIST);
   assign cmap_we   = wr_valid && (wr_sel == TW_CMAP);
 
-  always_comb begin
-    for (int lane = 0; lane < KEEP_W; lane++) begin
-      cmap_data[lane] = wr_data[lane*8+:CLASS_W];
+  // The class map is staged here once for every engine, and each engine
+  // copies it into its own map at the swap.
+  always_ff @(posedge clk) begin
+    if (cmap_we) begin
+      for (int lane = 0; lane < KEEP_W; lane++) begin
+        cmap_next[{wr_index[1:0], CMAP_LANE_W'(lane)}] <= wr_data[lane*8+:CLASS_W];
+      end
     end
   end
 
   // PAUSE AND SWAP
   // Every engine stops at a byte boundary, and the tables are released to the
-  // loader once none of them reads a table. The small tables are written into
-  // the bank not in use, and the swap pulse of a pause makes them active.
+  // loader once none of them reads a table. The accept table and match list
+  // are written into the bank not in use and the class map into its staging
+  // copy, and the swap pulse of a pause makes them active.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       pause      <= 1'b0;
@@ -175,7 +181,6 @@ module ndp_scan
         .rst_n          (rst_n),
         .cfg_generation (cfg.generation),
         .cfg_start_state(cfg.start_state),
-        .bank           (bank),
         .cmd_valid      (eng.cmd_valid[engine]),
         .cmd_ready      (eng.cmd_ready[engine]),
         .cmd            (eng.cmd[engine]),
@@ -193,9 +198,8 @@ module ndp_scan
         .rd_rsp_valid   (rsp_hit[engine]),
         .rd_rsp_data    (rsp_data),
         .rd_rsp_next    (rsp_next),
-        .cmap_we        (cmap_we),
-        .cmap_index     (wr_index[1:0]),
-        .cmap_data      (cmap_data),
+        .cmap_load      (tab.swap && tab.paused),
+        .cmap_next      (cmap_next),
         .row_re         (row_re[engine]),
         .row_addr       (row_addr[engine]),
         .row_rdata      (row_rdata[engine]),

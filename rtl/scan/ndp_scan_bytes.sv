@@ -19,11 +19,9 @@ module ndp_scan_bytes
     input  logic [LANE_W-1:0] beat_hi,
     input  logic              beat_last,
 
-    // CLASS MAP WRITES AND BANK
-    input logic                           cmap_bank,   // bank in use
-    input logic                           cmap_we,     // to the other bank
-    input logic [       1:0]              cmap_index,
-    input logic [KEEP_W-1:0][CLASS_W-1:0] cmap_data,
+    // CLASS MAP
+    input logic                      cmap_load,  // swap: the staged map becomes active
+    input logic [255:0][CLASS_W-1:0] cmap_next,
 
     // BYTES
     output logic               byte_valid,
@@ -34,15 +32,15 @@ module ndp_scan_bytes
     output logic               byte_last
 );
 
-  logic               stream_on;
-  logic               lane_fresh;
-  logic [ LANE_W-1:0] lane_ptr;
-  logic [ LANE_W-1:0] lane;
-  logic               lane_end;
-  logic               produce;
-  logic               byte_ready;
-  logic [  LEN_W-1:0] stream_off;
-  logic [CLASS_W-1:0] class_map  [2][256];
+  logic                           stream_on;
+  logic                           lane_fresh;
+  logic [LANE_W-1:0]              lane_ptr;
+  logic [LANE_W-1:0]              lane;
+  logic                           lane_end;
+  logic                           produce;
+  logic                           byte_ready;
+  logic [ LEN_W-1:0]              stream_off;
+  logic [     255:0][CLASS_W-1:0] class_map;
 
   // BYTE STREAM
   assign lane       = lane_fresh ? beat_lo : lane_ptr;
@@ -90,15 +88,12 @@ module ndp_scan_bytes
   end
 
   // CLASS MAP
-  // The loader writes the bank not in use while scanning goes on.
   always_ff @(posedge clk) begin
-    if (cmap_we) begin
-      for (int lane_index = 0; lane_index < KEEP_W; lane_index++) begin
-        class_map[!cmap_bank][{cmap_index, LANE_W'(lane_index)}] <= cmap_data[lane_index];
-      end
+    if (cmap_load) begin
+      class_map <= cmap_next;
     end
   end
 
-  assign byte_class = class_map[cmap_bank][byte_value];
+  assign byte_class = class_map[byte_value];
 
 endmodule

@@ -12,7 +12,6 @@ module ndp_scan_engine
     input logic               rst_n,
     input logic [  GEN_W-1:0] cfg_generation,
     input logic [STATE_W-1:0] cfg_start_state,
-    input logic               bank,             // small tables in use
 
     // COMMANDS AND HAND-BACK
     input  logic      cmd_valid,
@@ -37,10 +36,9 @@ module ndp_scan_engine
     input  logic [DATA_W-1:0] rd_rsp_data,
     input  logic [CELL_W-1:0] rd_rsp_next,
 
-    // CLASS MAP WRITES
-    input logic                           cmap_we,
-    input logic [       1:0]              cmap_index,
-    input logic [KEEP_W-1:0][CLASS_W-1:0] cmap_data,
+    // CLASS MAP
+    input logic                      cmap_load,
+    input logic [255:0][CLASS_W-1:0] cmap_next,
 
     // TABLE PORTS
     output logic                     row_re,
@@ -487,10 +485,8 @@ module ndp_scan_engine
       .beat_lo   (beat_lo),
       .beat_hi   (beat_hi),
       .beat_last (beat_last),
-      .cmap_bank (bank),
-      .cmap_we   (cmap_we),
-      .cmap_index(cmap_index),
-      .cmap_data (cmap_data),
+      .cmap_load (cmap_load),
+      .cmap_next (cmap_next),
       .byte_valid(byte_valid),
       .byte_take (sel_ready),
       .byte_value(byte_value),
