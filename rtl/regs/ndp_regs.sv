@@ -62,6 +62,8 @@ module ndp_regs
   localparam int CNT_IDX_W = 6;
   localparam int CNT_DROP = 8;
   localparam int CNT_HOST = 32;
+  localparam int COUNT_PIECE_W = 16;
+  localparam int COUNT_PIECES = 64 / COUNT_PIECE_W;
 
   localparam logic [31:0] ID_VALUE = 32'h4E445031;
 
@@ -136,6 +138,7 @@ module ndp_regs
 
   // COUNTERS
   logic   [  COUNTERS-1:0]       count_inc;
+  logic   [  COUNTERS-1:0]       count_inc_q;
   logic   [  COUNTERS-1:0][63:0] count_live;
   logic   [  COUNTERS-1:0][63:0] count_snap;
   logic                          snapshot;
@@ -351,18 +354,42 @@ module ndp_regs
     end
   end
 
+  // The decoded events are registered, and each counter increments in 16-bit
+  // pieces whose carries come from and-trees, so no 64-bit ripple follows the
+  // decode in one cycle.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      count_inc_q <= '0;
+    end else begin
+      count_inc_q <= count_inc;
+    end
+  end
+
   for (genvar counter = 0; counter < COUNTERS; counter++) begin : g_counter
+    for (genvar piece = 0; piece < COUNT_PIECES; piece++) begin : g_piece
+      logic carry;
+
+      if (piece == 0) begin : g_first
+        assign carry = count_inc_q[counter];
+      end else begin : g_next
+        assign carry = count_inc_q[counter] && (&count_live[counter][piece*COUNT_PIECE_W-1:0]);
+      end
+
+      always_ff @(posedge clk) begin
+        if (!rst_n) begin
+          count_live[counter][piece*COUNT_PIECE_W+:COUNT_PIECE_W] <= '0;
+        end else if (carry) begin
+          count_live[counter][piece*COUNT_PIECE_W+:COUNT_PIECE_W] <=
+              count_live[counter][piece*COUNT_PIECE_W+:COUNT_PIECE_W] + COUNT_PIECE_W'(1);
+        end
+      end
+    end
+
     always_ff @(posedge clk) begin
       if (!rst_n) begin
-        count_live[counter] <= '0;
         count_snap[counter] <= '0;
-      end else begin
-        if (count_inc[counter]) begin
-          count_live[counter] <= count_live[counter] + 64'd1;
-        end
-        if (snapshot) begin
-          count_snap[counter] <= count_live[counter];
-        end
+      end else if (snapshot) begin
+        count_snap[counter] <= count_live[counter];
       end
     end
   end

@@ -138,7 +138,6 @@ module ndp_scan_engine
   logic                           ctx_commit;
   scan_dir_t                      ctx_scanned;
   verdict_t                       verdict;
-  logic         [           31:0] rule_block_point;
 
   // BYTE PIPELINE
   logic                           beat_valid;
@@ -177,7 +176,7 @@ module ndp_scan_engine
   match_t       [MAX_MATCHES-1:0] res_match;
   rule_action_e                   res_strongest;
   logic                           res_block;
-  logic         [      LEN_W-1:0] res_block_offset;
+  logic         [           31:0] res_block_point;
   logic         [           31:0] crc;
 
   // RETRANSMISSION CHECK
@@ -424,8 +423,6 @@ module ndp_scan_engine
   // DIRECTION CONTEXT
   // The restarted bit is consumed by the next job that is not blocked, and a
   // flagged restart re-seeds the state. A retransmission consumes neither.
-  assign rule_block_point = head.job.seq + 32'(res_block_offset);
-
   always_comb begin
     ctx_scanned = ctx;
     ctx_scanned.point = make_point(dfa_state, point_gen(ctx.point), 1'b0);
@@ -436,7 +433,7 @@ module ndp_scan_engine
     end
     if (res_block) begin
       ctx_scanned.blocked = 1'b1;
-      ctx_scanned.point   = rule_block_point;
+      ctx_scanned.point   = res_block_point;
       for (int slot = 0; slot < RECS; slot++) begin
         ctx_scanned.rec[slot].cur_gen = 1'b0;
       end
@@ -605,12 +602,13 @@ module ndp_scan_engine
       .hold        (hold),
       .idle        (resolver_idle),
       .clear       (run_start),
+      .seq         (head.job.seq),
       .n_match     (res_n_match),
       .overflow    (res_overflow),
       .match       (res_match),
       .strongest   (res_strongest),
       .block_found (res_block),
-      .block_offset(res_block_offset),
+      .block_point (res_block_point),
       .accept_re   (accept_re),
       .accept_addr (accept_addr),
       .accept_rdata(accept_rdata),
@@ -636,7 +634,7 @@ module ndp_scan_engine
         verdict.overflow = res_overflow;
         verdict.match    = res_match;
         if (res_block) begin
-          verdict.block_point = rule_block_point;
+          verdict.block_point = res_block_point;
         end
         if ((res_n_match != '0) && (res_strongest != RA_ALERT)) begin
           verdict.verdict = VD_DROP;

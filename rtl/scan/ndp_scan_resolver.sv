@@ -18,12 +18,13 @@ module ndp_scan_resolver
 
     // PER-PACKET RESULT
     input  logic                           clear,
+    input  logic         [           31:0] seq,          // of the packet's first byte
     output logic         [            2:0] n_match,
     output logic                           overflow,
     output match_t       [MAX_MATCHES-1:0] match,
     output rule_action_e                   strongest,
     output logic                           block_found,
-    output logic         [      LEN_W-1:0] block_offset,
+    output logic         [           31:0] block_point,
 
     // TABLE PORTS
     output logic                     accept_re,
@@ -190,12 +191,12 @@ module ndp_scan_resolver
   // Rules arrive in byte order and in list order within a byte.
   always_ff @(posedge clk) begin
     if (!rst_n || clear) begin
-      n_match      <= '0;
-      overflow     <= 1'b0;
-      match        <= '0;
-      strongest    <= RA_ALERT;
-      block_found  <= 1'b0;
-      block_offset <= '0;
+      n_match     <= '0;
+      overflow    <= 1'b0;
+      match       <= '0;
+      strongest   <= RA_ALERT;
+      block_found <= 1'b0;
+      block_point <= '0;
     end else if (rule_valid) begin
       if (n_match < MATCH_SLOTS) begin
         match[n_match[1:0]].rule   <= rule_id;
@@ -209,8 +210,8 @@ module ndp_scan_resolver
         strongest <= rule_action;
       end
       if (!block_found && (rule_action == RA_BLOCK || rule_action == RA_RESET)) begin
-        block_found  <= 1'b1;
-        block_offset <= rule_offset;
+        block_found <= 1'b1;
+        block_point <= seq + 32'(rule_offset);
       end
     end
   end
