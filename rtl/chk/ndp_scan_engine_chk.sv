@@ -2,7 +2,8 @@
 module ndp_scan_engine_chk
   import ndp_pkg::*;
 #(
-    parameter int CREDIT_W = 3
+    parameter int CREDIT_W    = 3,
+    parameter int JOB_COUNT_W = 3
 ) (
     input logic clk,
     input logic rst_n,
@@ -51,6 +52,8 @@ module ndp_scan_engine_chk
     input logic abandon,
     input logic abandon_done,
     input logic jobq_pop,
+    input logic [JOB_COUNT_W-1:0] jobq_count,
+    input logic [JOB_COUNT_W-1:0] jobq_pending,
 
     // VERDICT SLOT
     input logic     out_valid,
@@ -120,6 +123,12 @@ module ndp_scan_engine_chk
   assert property (abandon |-> !step);
   a_abandon_keeps_head :
   assert property (abandon |-> !jobq_pop);
+
+  // The prefetch cursor stays between the head and the tail of the job queue.
+  a_jobs_cursor :
+  assert property (jobq_pending <= jobq_count);
+  a_jobs_fetched :
+  assert property (jobq_pop |-> jobq_pending < jobq_count);
   c_abandon :
   cover property (abandon_done);
 
@@ -145,7 +154,8 @@ module ndp_scan_engine_chk
 endmodule
 
 bind ndp_scan_engine ndp_scan_engine_chk #(
-    .CREDIT_W($clog2(BEATS + 1))
+    .CREDIT_W   ($clog2(BEATS + 1)),
+    .JOB_COUNT_W(JOB_COUNT_W)
 ) u_engine_chk (
     .clk           (clk),
     .rst_n         (rst_n),
@@ -184,6 +194,8 @@ bind ndp_scan_engine ndp_scan_engine_chk #(
     .abandon       (ctl == CT_ABANDON),
     .abandon_done  (abandon_done),
     .jobq_pop      (jobq_pop),
+    .jobq_count    (jobq_count),
+    .jobq_pending  (u_jobs.pending),
     .out_valid     (out_valid),
     .out_ready     (out_ready),
     .out_verdict   (out_verdict),
