@@ -70,8 +70,8 @@ sweep (`doc/known_issues.rst`).
 |---|---|---|
 | minimum-size frames at 50 Gb/s (one every 5.4 cycles) | 0 ingress stall cycles over 4,000 frames (large build) | `make test` (`test_traffic.MinSizeLineRateTest`) |
 | in-order cached 1,460-byte segment, last beat in to first beat out | 1,537 cycles (target: payload + 96 = 1,556) | `make test` (`test_traffic.LatencyTest`) |
-| large build at 400 MHz, slow corner, by the synthesis layout estimate | met with 75 ps to spare, 924,983 cells, 2.47 mm2 with RAM macros | `make synth` |
-| DFA table loop (ideal clocks, unbuffered) | +698 ps | `make synth` |
+| large build at 400 MHz, slow corner, by the synthesis layout estimate | missed by 1 ps (a path in ndp_tcp), 954,087 cells, 2.56 mm2 with RAM macros | `make synth` |
+| DFA table loop (ideal clocks, unbuffered) | +631 ps | `make synth` |
 
 Layout, equivalence checking, coverage, formal proofs and the 50 Gb/s IMIX,
 30% random-SYN and table-swap targets have not been run. `syn/README.rst`
