@@ -49,11 +49,12 @@ Timing
 * The large build reaches 400 MHz only by the synthesis layout estimate
   (``make synth``), which met the clock with 75 ps to spare before the table
   swap was built and misses it by 1 ps with it, on a path inside ndp_tcp.
-  With ideal clocks and unbuffered wide nets the
-  MSHR response path of ndp_flow misses by 2,182 ps, the dispatcher's queue
-  address by 345 ps, the job decision at the head of a scan engine's job
-  queue by 205 ps and the 64-bit time stamp of ndp_regs by 28 ps. Layout
-  has not been run, so neither figure is confirmed.
+  With ideal clocks and unbuffered wide nets the MSHR response path of
+  ndp_flow misses by 2,182 ps, the dispatcher's queue address by 345 ps, the
+  job decision at the head of a scan engine's job queue by 205 ps and the
+  64-bit time stamp of ndp_regs by 28 ps. The loader's path (983 ps) and a
+  table copy's macro address (77 ps) now meet the clock. Layout has not
+  been run, so neither figure is confirmed.
 * The write-address select of ``ndp_ram_dp`` sits in the DFA table loop; the
   loop still closes with +631 ps unbuffered.
 
