@@ -104,7 +104,8 @@ known issues, and the test is in the test plan.
        as a flagged restart.
      - ``test_retrans.ImageReloadRetransTest`` (records written before an
        image load rescan as a flagged restart with only the CRC compared);
-       ``test_swap.SwapMidScanTest`` (the same across a swap under traffic).
+       unit test ``test_scan_swap.swap_during_retrans_rescan`` (a swap in
+       the middle of a rescan); ``test_swap.SwapMidScanTest``.
    * - L4
      - Four flows with held segments pinned a whole set, and the
        retransmissions that would fill their gaps queued behind MSHRs that
@@ -135,10 +136,15 @@ known issues, and the test is in the test plan.
      - A swap's 4,096 row reads share the read channel with misses, so the
        pause passes 4,300 cycles.
      - critical
-     - The loader stages 256 rows before pausing and has priority on the read
-       address channel; misses continue behind it.
-     - ``test_swap.SwapPauseCachedTest``, ``test_swap.SwapPauseRandomSynTest``
-       (pause measured against 4,300 cycles).
+     - The loader stages at least 640 rows before pausing (C1) and has
+       priority on the read address channel during the pause; misses
+       continue behind it. Engines stop at a byte
+       boundary and rescan the packet in progress after the pause.
+     - Unit tests ``test_scan_swap.pause_length`` (4,096 rows with every
+       engine busy) and ``swap_mid_packet_rescan``;
+       ``test_swap.SwapPauseCachedTest`` and ``SwapPauseRandomSynTest``
+       measure the pause at line rate with cached IMIX and with 30% random
+       SYNs.
    * - B2
      - Tags, pins and cell counts took about eight accesses per minimum-size
        packet on single-port arrays.
@@ -158,8 +164,10 @@ known issues, and the test is in the test plan.
        drain.
      - major
      - Restart alerts are one beat.
-     - Alert format; ``test_swap.SwapPauseCachedTest`` (restart alerts counted,
-       none lost, alert sink at full rate).
+     - Alert format; restart events counted in the unit test
+       ``test_scan_swap.swap_mid_packet_rescan``;
+       ``test_swap.SwapPauseCachedTest`` counts restart alerts against the
+       model.
    * - B5
      - Least-queued binding overloaded one engine with three backlogged
        flows.
@@ -233,8 +241,8 @@ write-back race with two-beat bucket reads held.
      - major
      - The loader stages at least 640 rows before it pauses the engines,
        and the parked descriptor store holds the backlog.
-     - Not built yet (swap under traffic); staging figure in the
-       specification.
+     - The loader's staging level (``a_pause_staged`` in the ndp_regs
+       checker); the top-level ``test_swap`` run with 30% random SYNs.
    * - C2
      - The end of the last forwarded segment loaded from a cleared N at a new
        flow's fill stays at 0 for half of all initial sequence numbers, and

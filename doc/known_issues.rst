@@ -114,6 +114,9 @@ Limits of the specification
   CRC-32C passes (``test_retrans.ForgedCrcTest`` shows it).
 * A retransmission of records written before an image load is rescanned
   from the start state with only its CRCs compared.
+* A load that ends with an error response during the pause leaves the rows
+  partly written. Scanning resumes on them until software loads an image
+  again.
 * IPv6 flows of one bucket whose keys differ only in the bits kept in the
   record cost up to four record reads on a miss.
 * Software must not load more images than the generation counts (256) within

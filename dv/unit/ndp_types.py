@@ -33,7 +33,8 @@ CFG = Packed("cfg_t", [
     ("enable", 1), ("ttl_floor", 8), ("fail_closed", 1), ("midstream", 2),
     ("class_host", REASONS), ("bucket_log2", 5), ("bucket_base", 40), ("record_base", 40),
     ("hash_key", 320), ("time_prescale", 16), ("timeout_est", 16), ("timeout_syn", 16),
-    ("timeout_closed", 16), ("timeout_hold", 16), ("sweep_interval", 16), ("quantum", 16), ("generation", 8), ("start_state", 12)])
+    ("timeout_closed", 16), ("timeout_hold", 16), ("sweep_interval", 16), ("quantum", 16),
+    ("generation", 8), ("start_state", 12)])
 
 DESC = Packed("desc_t", [
     ("handle", CELL_W), ("frame_len", LEN_W), ("cells", 6), ("port", 3), ("is_v6", 1),

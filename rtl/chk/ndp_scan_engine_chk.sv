@@ -2,7 +2,8 @@
 module ndp_scan_engine_chk
   import ndp_pkg::*;
 #(
-    parameter int CREDIT_W = 3
+    parameter int CREDIT_W    = 3,
+    parameter int JOB_COUNT_W = 3
 ) (
     input logic clk,
     input logic rst_n,
@@ -42,6 +43,17 @@ module ndp_scan_engine_chk
     input logic running,
     input logic step,
     input logic sel_load,
+
+    // PAUSE
+    input logic pause,
+    input logic halted,
+    input logic accept_re,
+    input logic mlist_re,
+    input logic abandon,
+    input logic abandon_done,
+    input logic jobq_pop,
+    input logic [JOB_COUNT_W-1:0] jobq_count,
+    input logic [JOB_COUNT_W-1:0] jobq_pending,
 
     // VERDICT SLOT
     input logic     out_valid,
@@ -100,6 +112,26 @@ module ndp_scan_engine_chk
   c_load :
   cover property (step && sel_load);
 
+  // PAUSE
+  // A halted engine reads no table while the loader may write them, and an
+  // abandoned job stays at the head of its queue.
+  a_halted_no_read :
+  assert property (pause && halted |-> !row_re && !accept_re && !mlist_re);
+  a_halted_stays :
+  assert property (pause && halted |=> halted || !pause);
+  a_abandon_no_step :
+  assert property (abandon |-> !step);
+  a_abandon_keeps_head :
+  assert property (abandon |-> !jobq_pop);
+
+  // The prefetch cursor stays between the head and the tail of the job queue.
+  a_jobs_cursor :
+  assert property (jobq_pending <= jobq_count);
+  a_jobs_fetched :
+  assert property (jobq_pop |-> jobq_pending < jobq_count);
+  c_abandon :
+  cover property (abandon_done);
+
   // RETRANSMISSIONS
   // A rescan leaves the scan part as it was once the job was taken up.
   a_retrans_stores_nothing :
@@ -122,7 +154,8 @@ module ndp_scan_engine_chk
 endmodule
 
 bind ndp_scan_engine ndp_scan_engine_chk #(
-    .CREDIT_W($clog2(BEATS + 1))
+    .CREDIT_W   ($clog2(BEATS + 1)),
+    .JOB_COUNT_W(JOB_COUNT_W)
 ) u_engine_chk (
     .clk           (clk),
     .rst_n         (rst_n),
@@ -154,6 +187,15 @@ bind ndp_scan_engine ndp_scan_engine_chk #(
     .running       (ctl == CT_RUN),
     .step          (step),
     .sel_load      (sel_load),
+    .pause         (pause),
+    .halted        (halted),
+    .accept_re     (accept_re),
+    .mlist_re      (mlist_re),
+    .abandon       (ctl == CT_ABANDON),
+    .abandon_done  (abandon_done),
+    .jobq_pop      (jobq_pop),
+    .jobq_count    (jobq_count),
+    .jobq_pending  (u_jobs.pending),
     .out_valid     (out_valid),
     .out_ready     (out_ready),
     .out_verdict   (out_verdict),
