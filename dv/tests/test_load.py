@@ -19,6 +19,9 @@ DISPATCH_ALLOWANCE = 64
 # payload of a backlogged direction over the run, far above any light one
 BACKLOGGED_BYTES = 8192
 
+# payload of each backlogged segment
+SEGMENT_BYTES = 1460
+
 
 def bits(handle):
     return str(handle.value)
@@ -67,6 +70,8 @@ class DispatchMonitor:
         self.engines_of = {}
         self.bytes = {}
         self.periods = {}
+        self.period_jobs = [0] * ENGINES
+        self.longest_period = {}
         self.cycles = 0
         self.depth_max = 0
         self.depth_sum = 0
@@ -126,7 +131,12 @@ class DispatchMonitor:
                         self.served[engine].add(direction)
                         self.engines_of.setdefault(direction, set()).add(engine)
                         self.periods[direction] = self.periods.get(direction, 0) + 1
+                        self.period_jobs[engine] = 0
                         started = True
+                    if direction is not None:
+                        self.period_jobs[engine] += 1
+                        self.longest_period[direction] = max(self.longest_period.get(direction, 0),
+                                                             self.period_jobs[engine])
                     changed = True
             if as_int(dut.disp_cmd.valid) and as_int(dut.disp_cmd.ready):
                 self.dequeue(int(bits(dut.disp_cmd.data)[:CELL_W], 2))
@@ -166,7 +176,8 @@ class DispatchMonitor:
 
 @pyuvm.test()
 class LoadSpreadTest(NdpTest):
-    """Backlogged flows at full ingress rate among light ones: every engine works, flows move."""
+    """Backlogged flows at full ingress rate among light ones: every engine works, and each
+    backlogged direction yields its engine after a quantum."""
 
     rx_valid = tx_ready = dram_ready = 1.0
     watchdog_cycles = 200000
@@ -250,7 +261,19 @@ class LoadSpreadTest(NdpTest):
                             f"expected the {self.backlogged} backlogged ones")
         if min(directions) < 2:
             failures.append(f"an engine served fewer than two directions: {directions}")
-        if moves and moves[0] < 2:
-            failures.append("a backlogged direction stayed on one engine")
+        # An engine yields a direction once it has served QUANTUM payload bytes, so a service
+        # period of a backlogged direction holds at most this many full segments. Which engine
+        # takes the direction next is not specified, so it may stay on one engine.
+        quantum = self.bench.model.config.quantum
+        longest = -(-quantum // SEGMENT_BYTES)
+        if heavy:
+            most = max(monitor.longest_period.get(direction, 0) for direction in heavy)
+            self.logger.info(f"at most {most} segments in a service period of a backlogged "
+                             f"direction (bound {longest})")
+        for direction in heavy:
+            jobs = monitor.longest_period.get(direction, 0)
+            if jobs > longest:
+                failures.append(f"direction {direction} took {jobs} segments in one service period, "
+                                f"at most {longest} for a quantum of {quantum} bytes")
         if failures:
             raise TestFailure("; ".join(failures))
