@@ -71,7 +71,9 @@ Top-level tests
    * - ``test_rst.RstHeadersTest``
      - RSTs of IPv4 and IPv6 flows with zero, one and two VLAN tags from either
        end: sequence, acknowledgment, flags, checksums, addresses, ports, tags
-       and egress port against the model, counter 59
+       and egress port against the model, counter 59. The reverse segment just
+       before the offending one may be decided after the reset verdict, so it
+       takes the allowed set and the RSTs' reverse end follows its outcome
    * - ``test_rst.ResetAfterRetransAndRefillTest``
      - the RST to the receiver after a verified retransmission and a segment
        dropped by a rule carries the end of the last forwarded segment, and
@@ -265,9 +267,10 @@ Top-level tests
        drop, at most one engine holds a direction, the dispatcher never goes
        more than 64 cycles without starting a service period while an engine
        is free and a direction is ready, every engine is busy at least 90% of
-       the cycles in which a direction is ready, every backlogged direction
-       moves between engines. It logs the busy cycles per engine and the
-       dispatcher's queue depth.
+       the cycles in which a direction is ready, no service period of a
+       backlogged direction holds more segments than the quantum allows
+       (two 1,460-byte segments for 2,048 bytes). It logs the busy cycles per
+       engine and the dispatcher's queue depth.
    * - ``test_traffic.LatencyTest``
      - an in-order cached 1,460-byte segment within payload + 96 cycles
 
@@ -293,6 +296,9 @@ finding one choice per free outcome that explains every counter.
    * - an earlier packet of the reverse direction that has not left at the
        reset verdict
      - its own outcome, or ``RESET_FLOW``
+   * - the reverse end in the RSTs of a reset verdict that such packets race
+     - the end over exactly the racing reverse packets that left forwarded,
+       which must be a prefix of their direction and leave before the RSTs
    * - a segment overlapping a held segment
      - dropped with ``OVERLAP`` or ``OOO_TABLE``
    * - a held segment freed by ``TIMEOUT_HOLD``
@@ -327,6 +333,11 @@ a service period to its release. We use these definitions:
   test has 32 (small: 8) of them.
 * The IMIX of the line-rate targets is 7 parts of 60-byte frames, 4 parts
   of 590-byte frames and 1 part of 1,514-byte frames, by frame count.
+
+The specification does not say which free engine takes a direction after it
+yields. With one ready FIFO and equal service periods a direction can come
+back to the same engine every time, so we check the quantum per service
+period and not that a direction moves between engines.
 
 Unit tests
 ----------

@@ -846,6 +846,7 @@ class Model:
             flow.reset_bit = True
             if self.reset_races:
                 self._open_reset_race(flow, d, outcome)
+                rst_model.open_race(flow, seg, outcome)
             else:
                 flow.state = FS_CLOSED
         return outcome
@@ -880,6 +881,7 @@ class Model:
         outcome.port = seg.port ^ 1 if outcome.action == "forward" else seg.port
         outcome.options = options
         outcome.reset = False
+        rst_model.race_verdict(flow, seg, outcome)
         return outcome
 
     def _uncount(self, outcome):
@@ -897,6 +899,7 @@ class Model:
             if flow.reset_race:
                 flow.reset_race = False
                 flow.state = FS_CLOSED
+            rst_model.close_race(flow)
             flow.recent = []
 
     def _scan(self, seg, scan, kind, flow_id, direction, job_seq, rec_slot=None):

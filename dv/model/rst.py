@@ -35,6 +35,7 @@ class ActState:
     end: list = field(default_factory=lambda: [0, 0])
     valid: list = field(default_factory=lambda: [False, False])
     late: list = field(default_factory=list)      # forwarded verdicts held past the next reset
+    race: object = None                           # RstRace of an open reset race
 
 
 def state(flow):
@@ -59,14 +60,20 @@ def new_connection(flow):
     act.valid = [False, False]
 
 
+def first_byte(seg):
+    return (seg.seq + (1 if seg.has(TCP_SYN) else 0)) & MASK32
+
+
 def segment_end(seg):
-    start = seg.seq + (1 if seg.has(TCP_SYN) else 0)
-    return (start + seg.pay_len + (1 if seg.has(TCP_FIN) else 0)) & MASK32
+    return (first_byte(seg) + seg.pay_len + (1 if seg.has(TCP_FIN) else 0)) & MASK32
 
 
-def forwarded(flow, seg):
+def forwarded(flow, seg, outcome=None):
     act = state(flow)
     end = segment_end(seg)
+    if outcome is not None:
+        outcome.rst_end = end
+        outcome.rst_before = (act.end[seg.dir], act.valid[seg.dir])
     if not act.valid[seg.dir] or seq_lt(act.end[seg.dir], end):
         act.end[seg.dir] = end
     act.valid[seg.dir] = True
@@ -87,6 +94,12 @@ class ExpectedRst:
     tags: tuple               # (TPID, TCI) of each VLAN tag of the offending frame
     port: int                 # egress tuser port
     flow_key: tuple = None
+    race: object = None       # RstRace when the reverse verdicts race this reset verdict
+
+    def fields(self, ends):
+        """Sequence and acknowledgment for the ends (Sr, Ss) of one choice of the race."""
+        offending, reverse = ends
+        return (offending, reverse) if self.towards == "receiver" else (reverse, offending)
 
     def describe(self):
         return (f"RST to the {self.towards} {self.sport}->{self.dport} seq {self.seq:#010x} "
@@ -107,7 +120,7 @@ def request(flow, seg, frame):
     """The two RSTs of a reset verdict, from the values copied when it is decided."""
     act = state(flow)
     d, o = seg.dir, 1 - seg.dir
-    offending = act.end[d] if act.valid[d] else seg.seq
+    offending = act.end[d] if act.valid[d] else first_byte(seg)
     reverse = act.end[o] if act.valid[o] else seg.ack
     reverse_tcp = flow.tcp[o]
     reverse_port = reverse_tcp.port if reverse_tcp.syn_seen else None
@@ -117,6 +130,74 @@ def request(flow, seg, frame):
     to_sender = ExpectedRst("sender", seg.is_v6, seg.dst, seg.src, seg.dport, seg.sport,
                             reverse, offending, tags, sender_port(seg.port, reverse_port), flow.key)
     return [to_receiver, to_sender]
+
+
+# RESET VERDICTS RACING THE REVERSE DIRECTION
+
+class RstRace:
+    """The ends a reset verdict may copy while reverse verdicts race it.
+
+    Reverse packets that had not left when the offending packet arrived, and
+    reverse packets after it, may each be decided before the reset verdict
+    (forwarded, their end copied) or after it (dropped). Verdicts of one
+    direction are decided in order, so the forwarded ones are a prefix of
+    them. The offending direction's later packets are decided after it.
+    """
+
+    def __init__(self, seg, base, offending_fallback, reverse_fallback, racing):
+        self.dir = seg.dir
+        self.base = base                    # (end, valid) per direction before the racing packets
+        self.fallback = (offending_fallback, reverse_fallback)
+        self.racing = list(racing)          # reverse outcomes that may count, in decision order
+        self.open = True
+
+    def ends(self, count):
+        """(Sr, Ss) when the first count racing packets were decided before the reset verdict."""
+        d, o = self.dir, 1 - self.dir
+        end, valid = self.base[o]
+        for outcome in self.racing[:count]:
+            if not valid or seq_lt(end, outcome.rst_end):
+                end = outcome.rst_end
+            valid = True
+        offending = self.base[d][0] if self.base[d][1] else self.fallback[0]
+        return offending, end if valid else self.fallback[1]
+
+    def all_ends(self):
+        return [self.ends(count) for count in range(len(self.racing) + 1)]
+
+
+def open_race(flow, seg, outcome):
+    """A reset verdict in race mode: its RSTs take the set of ends the earlier reverse
+    packets and the later ones allow."""
+    act = state(flow)
+    o = 1 - seg.dir
+    earlier = [item for item in outcome.loosened
+               if item.direction == (flow.key, o) and hasattr(item, "rst_end")
+               and any(action == "forward" for action, reason in item.options)]
+    base = [(act.end[0], act.valid[0]), (act.end[1], act.valid[1])]
+    if earlier:
+        base[o] = earlier[0].rst_before
+    race = RstRace(seg, base, first_byte(seg), seg.ack, earlier)
+    act.race = race
+    for expected in outcome.rsts:
+        expected.race = race
+
+
+def race_verdict(flow, seg, outcome):
+    """A verdict decided while the reset verdict of its flow races it."""
+    race = state(flow).race
+    if race is None or not race.open or seg.dir == race.dir:
+        return
+    if any(action == "forward" for action, reason in outcome.options or ()):
+        outcome.rst_end = segment_end(seg)
+        race.racing.append(outcome)
+
+
+def close_race(flow):
+    act = getattr(flow, "act", None)
+    if act is not None and act.race is not None:
+        act.race.open = False
+        act.race = None
 
 
 # HOOK FROM THE FLOW MODEL
@@ -130,7 +211,7 @@ def verdict(model, flow, seg, outcome, frame):
         if deferred:
             act.late.append(outcome)
         else:
-            forwarded(flow, seg)
+            forwarded(flow, seg, outcome)
     if outcome.reset and outcome.action != "forward":
         outcome.rsts = request(flow, seg, frame)
         model.counters[CNT_RST] += RSTS_PER_RESET

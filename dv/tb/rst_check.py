@@ -24,6 +24,8 @@ class RstChecker:
         self.expected = []            # ExpectedRst, in verdict order
         self.seen = []                # (ExpectedRst, frame, tdest, tuser)
         self.errors = []
+        self.before = {}              # id of an ExpectedRst -> racing outcomes forwarded ahead of it
+        self.scoreboard = None
 
     def expect(self, outcome):
         self.expected += getattr(outcome, "rsts", None) or []
@@ -41,8 +43,36 @@ class RstChecker:
                     (segment.src, segment.dst, segment.sport, segment.dport):
                 del self.expected[index]
                 self.seen.append((expected, bytes(frame), tdest, tuser))
+                self.scoreboard = scoreboard
+                if expected.race is not None:
+                    self.before[id(expected)] = {id(outcome) for outcome in expected.race.racing
+                                                 if self.left_forwarded(outcome)}
                 return True
         return False
+
+    def left_forwarded(self, outcome):
+        item = self.scoreboard.items.get(id(outcome)) if self.scoreboard else None
+        return (getattr(outcome, "left", False) and item is not None and item.chosen is not None
+                and item.chosen[0] == "forward")
+
+    def allowed(self, expected):
+        """(sequence, acknowledgment) pairs the specification allows for the choices seen.
+
+        A racing reverse packet counts in the RST exactly when it was decided
+        before the reset verdict, that is when it left forwarded, and then it
+        left ahead of the RSTs.
+        """
+        race = expected.race
+        if race is None:
+            return [(expected.seq, expected.ack)]
+        before = self.before.get(id(expected), set())
+        final = {id(outcome) for outcome in race.racing if self.left_forwarded(outcome)}
+        pairs = []
+        for count in range(len(race.racing) + 1):
+            prefix = {id(outcome) for outcome in race.racing[:count]}
+            if prefix <= before and prefix == final:
+                pairs.append(expected.fields(race.ends(count)))
+        return pairs
 
     def final(self, path):
         for expected in self.expected:
@@ -69,14 +99,14 @@ class RstChecker:
         if len(rows) != len(self.seen):
             self.errors.append(f"tshark gave {len(rows)} rows for {len(self.seen)} RSTs")
         for (expected, frame, tdest, tuser), row in zip(self.seen, rows):
-            for problem in compare(expected, frame, tdest, tuser, row):
+            for problem in compare(expected, frame, tdest, tuser, row, self.allowed(expected)):
                 self.errors.append(f"{expected.describe()}: {problem}")
 
     def summary(self):
         return [f"{expected.describe()}: {len(frame)} bytes" for expected, frame, _, _ in self.seen]
 
 
-def compare(expected, frame, tdest, tuser, row):
+def compare(expected, frame, tdest, tuser, row, allowed):
     problems = []
     if tdest != rst.RST_TDEST:
         problems.append(f"tdest {tdest}")
@@ -120,11 +150,21 @@ def compare(expected, frame, tdest, tuser, row):
     flags = int(row["tcp.flags"], 16) if row["tcp.flags"] else -1
     if flags not in rst.RST_FLAGS:
         problems.append(f"flags {flags:#x}")
-    if int(row["tcp.seq_raw"] or -1) != expected.seq:
-        problems.append(f"sequence {int(row['tcp.seq_raw'] or 0):#010x}, expected {expected.seq:#010x}")
-    if flags >= 0 and int(row["tcp.ack_raw"] or -1) != rst.rst_ack(flags, expected.ack):
-        problems.append(f"acknowledgment {int(row['tcp.ack_raw'] or 0):#010x}, expected "
-                        f"{rst.rst_ack(flags, expected.ack):#010x}")
+    # sequence and acknowledgment, one pair per choice of the racing reverse packets
+    seq, ack = int(row["tcp.seq_raw"] or -1), int(row["tcp.ack_raw"] or -1)
+    if not allowed:
+        racing = ", ".join(f"{pair[0]:#010x}/{pair[1]:#010x}"
+                           for pair in map(expected.fields, expected.race.all_ends()))
+        problems.append(f"the racing reverse packets that left forwarded are no prefix of their "
+                        f"direction, or left after the RSTs (sequence/acknowledgment {racing})")
+    elif flags >= 0 and (seq, ack) not in [(one, rst.rst_ack(flags, other)) for one, other in allowed]:
+        if seq not in [one for one, other in allowed]:
+            problems.append(f"sequence {max(seq, 0):#010x}, expected "
+                            + " or ".join(f"{one:#010x}" for one, other in allowed))
+        else:
+            problems.append(f"acknowledgment {max(ack, 0):#010x}, expected "
+                            + " or ".join(f"{rst.rst_ack(flags, other):#010x}"
+                                          for one, other in allowed if one == seq))
     if row["tcp.len"] != "0":
         problems.append(f"TCP payload of {row['tcp.len']} bytes")
     return problems

@@ -126,6 +126,10 @@ class RstHeadersTest(RstTest):
     resets_expected = 6
 
     async def body(self):
+        # The reverse segment just before the offending one may be decided after the reset
+        # verdict, so the model takes the allowed set until the flow is quiet.
+        model = self.bench.model
+        model.reset_races = True
         index = 0
         for v6 in (False, True):
             for tags in (0, 1, 2):
@@ -144,6 +148,7 @@ class RstHeadersTest(RstTest):
                                 connection.port_of(offender)))
                 await self.send(traffic)
                 await self.drain()
+                model.quiet()
 
                 since = len(self.env.scoreboard.outcomes)
                 await self.send([(connection.data(0, b"too late"), connection.port_of(0)),
