@@ -317,7 +317,7 @@ are what it could show.
      - A failed MSHR walks every parked packet out to the table-full outcome
        before it frees.
      - ``a_error_walk`` in the ndp_flow checker; unit test of a record read
-       error; ``test_races.ErrorParkedOrderTest``.
+       error; ``test_races.FailedMissOrderTest``.
    * - D2
      - A write-back fails and DRAM keeps an older record. If the error state
        ended when a table clear starts, a miss before the clear reaches the
@@ -325,7 +325,7 @@ are what it could show.
      - critical
      - After an error nothing is read from DRAM until a clear. The table
        clear must only be issued while disabled and idle.
-     - Rule of the table clear; ``test_races.ErrorClearTest``.
+     - Rule of the table clear; ``test_races.ClearAfterWritebackErrorTest``.
    * - D3
      - A cached flow whose bucket shares a pseudo-direction with a busy
        untracked flow waits for its untracked jobs whenever its queue turns
@@ -334,7 +334,7 @@ are what it could show.
      - Not changed. The wait applies only while a bucket is full and fails
        open; it is listed in the known issues with the suggested fix (a
        ticket taken once per cache entry at its fill).
-     - ``test_races.UnrelatedWaitTest`` reports the wait.
+     - ``test_races.UntrackedWaitTest`` reports the wait.
    * - D4
      - Two write-backs of one record in flight on two AXI IDs can commit in
        the wrong order, and the flow's next miss would read the older copy.
@@ -349,7 +349,7 @@ are what it could show.
      - The sweep's retire of a cached way goes through the set pipeline,
        which checks the pin and the key in the cycle it acts.
      - ``a_sweep_unpinned`` in the ndp_flow checker; unit test of a pinned
-       way; ``test_races.SweepHitRaceTest``.
+       way; ``test_races.SweepRetireRaceTest``.
    * - D6
      - With one sweep pass of exactly 2^16 ticks, a dead flow is seen at the
        same idle time on every visit and never retired.
@@ -363,36 +363,42 @@ are what it could show.
        segments fill it, stalls the flow until the hold timeout.
      - major
      - See the known issues.
-     - ``test_races.CoalescedGapFillTest``.
+     - ``test_races.CoalescedOverHeldTest``.
    * - D8
      - A held segment released for re-entry and freed by its timeout in the
        same cycle would re-enter from reused cells and release its pin twice.
      - critical
      - A released segment leaves the table in the cycle it is released.
-     - ``test_races.ReleaseTimeoutRaceTest``.
+     - ``test_races.HeldTimeoutReleaseTest``.
    * - D9
      - After a pickup no end is valid; a segment dropped by a rule moves N,
        and the RST of a later reset carries that later sequence, which the
        receiver ignores.
      - major
      - Not changed; listed in the known issues.
-     - ``test_races.PickupDroppedResetTest``.
+     - ``test_races.PickupDropThenResetTest``.
    * - D10
      - A packet in mid-scan at a swap is rescanned in the new table from the
        old table's state, with no flagged restart.
      - critical
-     - See the table swap in the specification.
-     - ``test_races.SwapMidPacketRestartTest``.
+     - A packet whose scan had begun is abandoned and decided again after
+       the pause, and the first job of every direction after the swap
+       restarts at the new start state with a restart alert.
+     - Unit test ``test_scan_swap.swap_mid_packet_rescan``;
+       ``test_races.SwapMidPacketTest``.
    * - D11
      - A match still queued at the pause is resolved with the new accept
        table and match list, and an abandoned packet's matches are resolved
        twice.
      - major
-     - See the table swap in the specification.
+     - An abandoned packet's matches are discarded, and a packet whose scan
+       ended before the pause keeps its verdict, decided with the old tables.
      - ``test_races.SwapQueuedMatchTest``.
    * - D12
      - A transition row read returns SLVERR during the pause, and the engines
        resume on a table that is half new.
      - critical
-     - See the table swap in the specification.
+     - Not changed: the pause ends with the rows partly written and
+       ``STATUS.image_valid`` clear, and software must load again. Listed in
+       the known issues.
      - ``test_races.SwapRowErrorTest``.
