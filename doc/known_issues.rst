@@ -1,110 +1,98 @@
 Known issues
 ============
 
-Each line gives an open item and its reason. Features not built yet are
-listed with the rule the specification already gives for them.
+Each line gives an open item and its reason. Every feature of the
+requirements is built. What remains are targets without their test, faults
+found by review or test that are not fixed yet, gaps in verification,
+timing and the limits of the specification.
 
-Features not built yet
+Targets without a test
 ----------------------
 
-* Out-of-order segments are not held. A segment beyond N inside the window
-  is dropped with ``OOO_TABLE``, because the out-of-order table of ndp_disp is
-  not built.
-* The table swap under traffic is not built. An image load must be issued
-  while no traffic flows; the loader stages 256 rows, not the 640 that the
-  review of the two-beat buckets asks for.
-* Held segments pinning at most three ways of a set (review case P2) and the
-  freeing of a closed flow's held segments (C4) wait for the out-of-order
-  table.
-* The 50 Gb/s and 10 Gb/s IMIX targets over 200,000 cycles, the 30%
-  random-SYN target and the table-swap pause target have no test yet. The
-  dispatch part of review case B5 (per-engine load and queue depth with 32
-  backlogged flows) is shown by ``test_load.LoadSpreadTest``.
+* The 50 Gb/s IMIX target of the large build (1,024 flows, 32 of them
+  backlogged, 200,000 cycles, misses from a table larger than the cache) and
+  the 10 Gb/s target of the small build have no test. The dispatch part of
+  review case B5 (per-engine load and queue depth with backlogged flows) is
+  shown by ``test_load.LoadSpreadTest``.
+* The 30% random-SYN target has no line-rate test of its own.
+  ``test_flow_table.SynFloodTest`` shows the rule (no established flow loses
+  its context or a packet) with egress backpressure, and
+  ``test_swap.SwapPauseRandomSynTest`` runs the mix during a swap.
+
+Open faults
+-----------
+
+* A load that ends with an error response during the swap pause leaves the
+  rows partly written, and scanning resumes on them until software loads an
+  image again (review row D12, ``test_races.SwapRowErrorTest`` fails).
+* After a midstream pickup no end of the last forwarded segment is valid,
+  so when a rule drops a segment and a later one hits a reset rule, the RST
+  to the receiver carries the later segment's sequence, which a receiver
+  that checks RSTs strictly ignores (review row D9,
+  ``test_races.PickupDropThenResetTest`` fails).
+* A coalesced retransmission that fills a gap and overlaps held segments
+  leaves a frame out of order and strands the held ones until the hold
+  timeout (review row D7, ``test_races.CoalescedOverHeldTest`` fails).
+* The table error ends when a table clear starts, not when it ends, so a
+  miss racing a clear issued under traffic (which the specification
+  forbids) can read an older record (review row D2,
+  ``test_races.ClearAfterWritebackErrorTest`` fails).
+* ``test_flow_table.RecordReadErrorTest`` fails in both builds: three frames
+  of the flow whose record read failed leave forwarded where the model
+  expects the table-full outcome. The cause is not settled yet.
+* ``test_races.SweepRetireRaceTest`` (review row D5) and
+  ``test_races.WritebackReorderTest`` (D4) fail in both builds because the
+  test does not reach its case: no sweep read of the chosen bucket is seen
+  in the test's window, and no new flow of the set is left to evict with.
+* ``test_swap.SwapMidScanTest`` fails in both builds because no job is
+  waiting at an engine as the pause ends, which the test needs to show.
+* While a bucket is full and fails open, a cached flow whose bucket shares
+  a pseudo-direction with busy untracked traffic waits for those untracked
+  jobs each time its queue turns non-empty, although it has no order with
+  them (review row D3; ``test_races.UntrackedWaitTest`` measured a wait of
+  two untracked jumbo scans). Taking the ticket once per cache entry at its
+  fill would confine the wait to flows installed while the pseudo-direction
+  is busy.
 
 Verification gaps
 -----------------
 
-* The hold timeout has no test, because ``TIMEOUT_HOLD`` is tied to its
-  reset value until the register is built. Held segments under a miss storm
-  in their set (review case R1) have no test either.
-
-* Line and branch coverage and the formal proofs are not run, although every
-  unit now runs at the top level.
-* Every unit's mutants run in CI. Three rows survive their tests, so
-  ``make mutants`` fails:
-
-  * M14 (ndp_act_segend) changes only the end of the last forwarded segment,
-    which feeds RST generation alone. RST generation is not built, so no
-    port shows the fault yet. Its RST tests should kill it.
-  * M23 (an extra turn of the checksum tree loop in ndp_parse_sum) survives
-    every test tried (``test_flow.HandshakeAlertCloseTest``,
-    ``test_flow.BadFramesTest``, ``test_traffic.RandomMixedTest``). It may
-    be equivalent like M28, which needs a proof.
-  * M31 (ndp_pbuf_wr, the end of a frame's write taken on ``last`` alone)
-    survives every test tried, also ``test_mutants.BufferFullTest``, which
-    stalls ingress on a full buffer.
-
-* Mutant M28 is waived: its extra loop turn writes an index that the array
-  does not have, which simulation and synthesis both discard.
-* The unit benches of ndp_flow and ndp_scan fail in both builds on this
-  branch (38 tests), because the job and lookup fields in the package
-  changed and the benches were not brought along. Until they pass, the kills
-  of M02, M05, M13, M17, M20, M32 and M35 by those benches mean nothing.
-* ``make ci`` took 39 minutes on 8 cores (77 CPU-minutes, with other jobs
-  loading the machine), far above the ten-minute aim. The large top-level
-  build and the 36 mutant builds set the time.
-* The mutant runner runs each row's catching test on the mutant only. The
-  same test on the unmutated design runs in ``make test``, and a kill
-  counts only while it passes there.
-* ``test_flow.SignatureMiddleLastTest`` fails in both builds because the
-  out-of-order table is not built (listed in ``dv/tests/known_failures.txt``).
-* ``test_regs.RegisterAccessTest``, ``test_regs.RegisterHeaderTest`` and
-  ``test_startup.StartupTest`` fail because the block and the register header
-  do not have ``TIMEOUT_HOLD``, ``SWEEP_INTERVAL`` and the table-error bits yet.
-* ``test_swap.SwapMidScanTest`` fails because the loader waits for every engine
-  to go idle before it pauses them, so a packet in scan is not abandoned and
-  ends with the old table (its alert carries the old generation).
-* ``test_startup.ResetOpenBurstsTest`` fails in the small build because
-  ``STATUS`` shows neither load busy nor image valid in the cycles between the
-  end of the pause and the end of the load, and the test's poll after the reset
-  lands there, so the load looks failed.
-* ``test_startup.LoadErrorResponseTest`` fails because an SLVERR on a
-  transition row of the image does not set ``STATUS.load_error``. The same
-  error on the header does.
-* The choices of the RST that the specification does not fix yet (flags, ACK
-  without the ACK flag, TTL, IPv4 ID, padding, tdest and reason) are named
-  constants in ``dv/model/rst.py``, each taken as widely as the requirements
-  allow.
-* The model does not predict the hit and miss counters, and random traffic
-  avoids reset rules and reconnections, whose outcome depends on timing
-  across directions (both have directed tests).
-* The tests of held segments (``test_ooo``, ``test_flow.RstOneByteOffTest``,
-  ``test_retrans.SequenceWrapTest``), of flow-table error responses and of the
-  aging sweep (``test_flow_table``) fail in both builds because those parts
-  are not built (listed in ``dv/tests/known_failures.txt``).
-* The model does not predict the hit and miss counters, and the testbench
-  does not compare counter 59 (RSTs), which the RST model is to predict.
+* Line and branch coverage and the formal proofs are not run.
+* Mutants M28 and M23 are waived: each extra loop turn drives an index that
+  the array does not have, which simulation and synthesis both discard.
+* ``make ci`` took 39 minutes on 8 cores with other jobs loading the
+  machine, far above the ten-minute aim. The large top-level build and the
+  36 mutant builds set the time.
+* The RST checker accepts RST alone or RST with ACK, any TTL, IPv4 ID and
+  padding, which is wider than the fields the specification now fixes.
+* The model does not predict the hit and miss counters.
 * Random traffic sends its reconnections only once every packet of the old
   connection has left, so a reconnecting SYN that meets the old connection's
   pins (and is ``CLOSED``) is shown by directed tests only.
-* After a reset verdict in random traffic the scoreboard accepts
-  ``CLOSED`` for any later packet of the flow, without checking that once
-  one packet met the closed flow every later one does.
+* After a reset verdict in random traffic the scoreboard accepts ``CLOSED``
+  for any later packet of the flow, without checking that once one packet
+  met the closed flow every later one does.
+* The Murphi models were not run again after the aging sweep and the
+  write-back merge were built. ``doc/model.rst`` says where the sweep of the
+  RTL differs from the model.
 
 Timing
 ------
 
-* The large build meets 400 MHz only by the synthesis layout estimate (+13
-  ps, ``make synth``). With ideal clocks and unbuffered wide nets the table
-  error flag of ndp_flow misses by 1,119 ps on its way into the MSHR state.
-  The dispatcher meets the clock (+176 ps) since its queue requests are
-  registered ahead of the arrays. ndp_regs, ndp_scan, the AXI
-  arbiter, ndp_parse and ndp_tcp miss by 229 ps or less. Layout has not
-  been run, so neither figure is confirmed.
+* The large build meets 400 MHz only by the synthesis layout estimate, with
+  2 ps to spare (``make synth``). With ideal clocks and unbuffered wide nets
+  these paths miss: the per-entry segment-end update of ndp_act by 1,253 ps,
+  the table error flag into the MSHR arbiter of ndp_flow by 1,161 ps, the
+  direction stamp of the out-of-order table by 523 ps, the write-back engine
+  into the AXI write address slice by 170 ps, the TCP check stage by 144 ps,
+  the job decision at a scan engine's queue head by 132 ps and an address
+  compare in ndp_parse by 99 ps. Two attempts were made at the earlier
+  misses of the MSHR response path, the image loader, the dispatcher's queue
+  address and a table copy's macro address, which now meet the clock. The
+  paths above appeared with the features of this release. Layout has not
+  been run, so no figure is confirmed.
 * The write-address select of ``ndp_ram_dp`` sits in the DFA table loop; the
-  loop still closes with +646 ps unbuffered.
-* The image loader releases the scan pause one cycle before the generation
-  and start state advance; the engines tolerate the skew.
+  loop still closes with +643 ps unbuffered.
 
 Limits of the specification
 ---------------------------
@@ -114,9 +102,16 @@ Limits of the specification
   CRC-32C passes (``test_retrans.ForgedCrcTest`` shows it).
 * A retransmission of records written before an image load is rescanned
   from the start state with only its CRCs compared.
-* A load that ends with an error response during the pause leaves the rows
-  partly written. Scanning resumes on them until software loads an image
-  again.
+* One held head is released per in-order job. When a released segment is
+  dropped on re-entry (for example as ``OVERLAP``), the segments behind it
+  wait for the next in-order job of their direction or for the hold timeout.
+* The hold timeout runs per direction from its last release, so a segment
+  deep in a list that keeps moving can stay held longer than
+  ``TIMEOUT_HOLD`` ticks.
+* The order in ndp_tcp between a released segment and later segments of its
+  flow is free.
+* The aging sweep judges idle time modulo 2^16 ticks, so software must keep
+  each timeout plus one sweep pass under 2^16 ticks (review row D6).
 * IPv6 flows of one bucket whose keys differ only in the bits kept in the
   record cost up to four record reads on a miss.
 * Software must not load more images than the generation counts (256) within

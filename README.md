@@ -68,20 +68,21 @@ the host only after its verdict. Alerts leave on a 128-bit stream.
   written into every table copy at once, and the packet in progress
   rescanned after it.
 
-
 ## Measured results
 
 | figure | value | measured by |
 |---|---|---|
 | minimum-size frames at 50 Gb/s (one every 5.4 cycles) | 0 ingress stall cycles over 1,600 frames (large build) | `make test` (`test_traffic.MinSizeLineRateTest`) |
-| dispatch with 32 backlogged flows at the full ingress rate (large build) | every engine busy 97.1% to 99.4% of the cycles with a direction ready, at most 16 cycles without a service start while an engine was free, up to 216 packets queued in the dispatcher | `make test` (`test_load.LoadSpreadTest`) |
+| dispatch with 32 backlogged flows at the full ingress rate (large build) | every engine busy 96.8% to 99.4% of the cycles with a direction ready, up to 208 packets queued in the dispatcher | `make test` (`test_load.LoadSpreadTest`) |
 | in-order cached 1,460-byte segment, last beat in to first beat out | 1,539 cycles (target: payload + 96 = 1,556) | `make test` (`test_traffic.LatencyTest`) |
-| large build at 400 MHz, slow corner, by the synthesis layout estimate | met with 13 ps to spare, 916,392 cells, 2.47 mm2 with RAM macros | `make synth` |
-| DFA table loop (ideal clocks, unbuffered) | +646 ps | `make synth` |
+| table swap of 4,096 states under line-rate traffic, cycles with the engines paused | 4,097 with cached IMIX and with 30% random-tuple SYNs, no ingress stall (target: 4,300) | `make test` (`test_swap.SwapPauseCachedTest`, `SwapPauseRandomSynTest`) |
+| large build at 400 MHz, slow corner, by the synthesis layout estimate | met with 2 ps to spare, 1,152,452 cells, 2.60 mm2 with RAM macros | `make synth` |
+| DFA table loop (ideal clocks, unbuffered) | +643 ps | `make synth` |
 
-Layout, equivalence checking, coverage, formal proofs and the 50 Gb/s IMIX,
-30% random-SYN and table-swap targets have not been run. `syn/README.rst`
-has the synthesis figures per unit.
+Layout, equivalence checking, coverage, formal proofs and the 50 Gb/s and
+10 Gb/s IMIX targets have not been run. `syn/README.rst` has the synthesis
+figures per unit, and `doc/known_issues.rst` the paths that miss with ideal
+clocks.
 
 ## Builds
 
