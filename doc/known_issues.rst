@@ -44,8 +44,6 @@ Open faults
   ``test_races.WritebackReorderTest`` (D4) fail in both builds because the
   test does not reach its case: no sweep read of the chosen bucket is seen
   in the test's window, and no new flow of the set is left to evict with.
-* ``test_swap.SwapMidScanTest`` fails in both builds because no job is
-  waiting at an engine as the pause ends, which the test needs to show.
 * While a bucket is full and fails open, a cached flow whose bucket shares
   a pseudo-direction with busy untracked traffic waits for those untracked
   jobs each time its queue turns non-empty, although it has no order with

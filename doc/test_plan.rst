@@ -445,24 +445,14 @@ Unit tests
 Planned tests
 -------------
 
-These cases are not written yet, most because they need parts that are not
-built yet (see the known issues). Each is written against the rule already
-in the specification.
+These cases have no test yet.
 
-* Held segments under a miss storm in their set (R1), and the hit path past
-  a set whose three unpinned ways are taken (L4); the hold timeout, which
-  needs the ``TIMEOUT_HOLD`` register.
-* A reset rule hit while the reverse direction has queued segments, both
-  RSTs checked by tshark (R3); the RST after a retransmission and after a
-  refill (P4, C2, C3).
-* A swap in mid-packet, in mid-retransmission and with unacknowledged
-  records (L3); the swap pause at line rate with cached IMIX and with 30%
-  random SYNs (B1, C1); restart alerts counted (B4).
 * The 50 Gb/s IMIX target of the large build (1,024 flows, 32 of them
   backlogged, 200,000 cycles, DRAM latency 40 cycles, misses from a table
   larger than the cache, no drop except by policy) and the 10 Gb/s one of
   the small build (256 flows), reporting per-engine load, queue depth,
   misses in flight and the packet buffer's high-water mark.
+* The 30% random-SYN target at line rate outside a swap.
 
 Mutants
 -------

@@ -75,7 +75,7 @@ the host only after its verdict. Alerts leave on a 128-bit stream.
 | minimum-size frames at 50 Gb/s (one every 5.4 cycles) | 0 ingress stall cycles over 1,600 frames (large build) | `make test` (`test_traffic.MinSizeLineRateTest`) |
 | dispatch with 32 backlogged flows at the full ingress rate (large build) | every engine busy 96.8% to 99.4% of the cycles with a direction ready, up to 208 packets queued in the dispatcher | `make test` (`test_load.LoadSpreadTest`) |
 | in-order cached 1,460-byte segment, last beat in to first beat out | 1,539 cycles (target: payload + 96 = 1,556) | `make test` (`test_traffic.LatencyTest`) |
-| table swap of 4,096 states under line-rate traffic, cycles with the engines paused | 4,097 with cached IMIX and with 30% random-tuple SYNs, no ingress stall (target: 4,300) | `make test` (`test_swap.SwapPauseCachedTest`, `SwapPauseRandomSynTest`) |
+| table swap of 4,096 states under line-rate traffic, cycles of the pause request | 4,105 with cached IMIX and 4,108 with 30% random-tuple SYNs (large build), no ingress stall (target: 4,300) | `make test` (`test_swap.SwapPauseCachedTest`, `SwapPauseRandomSynTest`) |
 | large build at 400 MHz, slow corner, by the synthesis layout estimate | met with 2 ps to spare, 1,152,452 cells, 2.60 mm2 with RAM macros | `make synth` |
 | DFA table loop (ideal clocks, unbuffered) | +643 ps | `make synth` |
 
