@@ -222,9 +222,9 @@ Top-level tests
        partial ACKs that free record slots out of sequence order
    * - ``test_swap.SwapPauseCachedTest``
      - an image load of 4,096 states under cached IMIX at line rate, the pause
-       measured on the table-write interface against 4,300 cycles, one restart
-       alert for each stored direction with the alert sink at full rate and none
-       lost (B1, B4)
+       measured from the rise to the fall of ``tab.pause_req`` against 4,300
+       cycles, one restart alert for each stored direction with the alert sink
+       at full rate and none lost (B1, B4)
    * - ``test_swap.SwapPauseRandomSynTest``
      - the same with 30% random-tuple SYNs competing for DRAM reads (B1, C1)
    * - ``test_swap.SwapMidScanTest``
@@ -232,7 +232,9 @@ Top-level tests
        with the new table) and an 8,000-byte retransmission rescanned, a job
        waiting at an engine as the pause ends, and records written before the
        swap resent after it as a flagged restart with only the CRC compared, an
-       altered resend ``OVERLAP`` (L3)
+       altered resend ``OVERLAP`` (L3). The other traffic starts with the
+       pause, so that a free engine takes a job during the pause and still
+       holds it when the pause ends.
    * - ``test_hold.RstAfterHeldGapTest``
      - D1 late, D2 held, then an RST at the end of D2, with D1 sent at once
        and 3,000 cycles later: the RST is honoured after D2 (R4)

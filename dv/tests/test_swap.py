@@ -40,29 +40,35 @@ def full_size_dfa(rules_file):
 
 
 class PauseMonitor:
-    """Cycles during which every engine is paused, from the table-write interface."""
+    """Cycles in which the loader asserts its pause request, and the engines that hold a job
+    taken during it when it falls."""
 
     def __init__(self, dut, bench):
         self.dut = dut
         self.bench = bench
-        self.pauses = []              # (first cycle, last cycle, jobs waiting in the last cycle)
+        self.pauses = []              # (first cycle, last cycle, engines holding a job)
         self.task = cocotb.start_soon(self.run())
 
     async def run(self):
         tab = self.dut.tab
         engines = self.dut.eng
         start = None
-        waiting = 0
+        holding = 0
         while True:
             await FallingEdge(self.dut.clk)
-            paused = int(tab.paused.value) and int(tab.pause_req.value)
-            if paused:
-                if start is None:
-                    start = self.bench.cycle
-                waiting = int(engines.cmd_valid.value) & ~int(engines.cmd_ready.value)
-            elif start is not None:
-                self.pauses.append((start, self.bench.cycle - 1, waiting))
+            requested = int(tab.pause_req.value)
+            if requested and start is None:
+                start = self.bench.cycle
+                holding = 0
+            elif not requested and start is not None:
+                self.pauses.append((start, self.bench.cycle - 1, holding))
                 start = None
+
+            # A command is offered only to a ready engine, so a job waiting at an engine is
+            # one it took during the pause and has not released.
+            if start is not None:
+                holding &= ~int(engines.release_dir.value)
+                holding |= int(engines.cmd_valid.value) & int(engines.cmd_ready.value)
 
     def longest(self):
         return max((last - first + 1 for first, last, _ in self.pauses), default=0)
@@ -75,6 +81,7 @@ class SwapTest(NdpTest):
     flow_count = 32
     syn_share = 0.0
     window_cycles = 12000
+    traffic_at_pause = False
 
     def line_rate_gaps(self):
         self.bench.rx_gaps(LINE_RATE / BEAT_RATE)
@@ -152,6 +159,9 @@ class SwapTest(NdpTest):
         counter = cocotb.start_soon(count_stalls())
         self.load_cycle = bench.cycle
         await bench.write(regs.CMD, regs.CMD_LOAD)
+        if self.traffic_at_pause:
+            while not int(dut.tab.pause_req.value):
+                await FallingEdge(dut.clk)
         sender = cocotb.start_soon(self.send(planned))
         status = await bench.wait_status_clear(regs.STATUS_LOAD_BUSY, limit=100000)
         if status & regs.STATUS_LOAD_ERROR or not status & regs.STATUS_IMAGE_VALID:
@@ -239,6 +249,11 @@ class SwapMidScanTest(SwapTest):
     flow_count = 8
     window_cycles = 9000
 
+    # Hold the traffic until the pause starts. The loader stages rows for several hundred
+    # cycles first, and traffic sent in that time keeps every engine of the small build busy
+    # into the pause, so no engine is free to take a job while paused.
+    traffic_at_pause = True
+
     async def scenario(self, rng):
         long_flow = Connection("10.72.0.1", "10.72.0.2", 45500, 80, rng=rng)
         resend_flow = Connection("10.72.1.1", "10.72.1.2", 45501, 80, rng=rng)
@@ -276,14 +291,14 @@ class SwapMidScanTest(SwapTest):
     async def check(self):
         if not self.monitor.pauses:
             raise TestFailure("no scan pause was seen on the table-write interface")
-        first, last, waiting = self.monitor.pauses[0]
+        first, last, holding = self.monitor.pauses[0]
         sent = [item for item in self.env.scoreboard.outcomes if item.frame == self.long_frame]
         left = [cycle for frame, _, _, cycle in self.env.scoreboard.egress_frames
                 if frame == self.long_frame]
         self.logger.info(f"long packet in at cycle {sent[0].sent_cycle}, out at {left}, pause "
-                         f"{first}..{last}, engines with a job waiting at the end {waiting:#x}")
+                         f"{first}..{last}, engines holding a job taken in the pause {holding:#x}")
         await super().check()
         if not left or left[0] <= last or sent[0].sent_cycle is None or sent[0].sent_cycle >= first:
             raise TestFailure("the long packet was not in the block across the pause")
-        if not waiting:
+        if not holding:
             raise TestFailure("no job was waiting at an engine as the pause ended")
