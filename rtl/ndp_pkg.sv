@@ -300,6 +300,8 @@ package ndp_pkg;
     logic [15:0]              window;      // kept for the re-entry of a held segment
     logic                     hold;        // out of order: hold in ndp_disp
     logic                     closes;      // closes the flow: free its held segments
+    logic                     prior_valid; // direction synchronized before this segment
+    logic [31:0]              prior_nxt;   // its N before this segment
   } job_t;
 
   // ENGINE COMMAND (ndp_disp to one engine)

@@ -62,7 +62,7 @@ JOB = Packed("job_t", [
     ("ack", 32), ("flags", 8), ("kind", 2), ("restart", 1), ("fresh", 1), ("rec_write", 1),
     ("rec_slot", 2), ("rec_first", 2), ("rec_count", 3),
     ("rec_order", 8), ("rec_lens", 56), ("rec_next", 1), ("rec_next_slot", 2), ("rec_at_n", 1),
-    ("window", 16), ("hold", 1), ("closes", 1)])
+    ("window", 16), ("hold", 1), ("closes", 1), ("prior_valid", 1), ("prior_nxt", 32)])
 
 ENG_CMD = Packed("eng_cmd_t", [("job", JOB.width), ("start", 1), ("ctx", SCAN_DIR.width),
                                ("last", 1)])

@@ -78,6 +78,8 @@ module ndp_act
     logic [31:0]              ack;
     logic [LEN_W-1:0]         pay_len;
     logic [31:0]              seg_end;
+    logic                     prior_valid;
+    logic [31:0]              prior_nxt;
     logic                     restart_alert;
     logic [2:0]               n_match;
     logic                     overflow;
@@ -219,6 +221,8 @@ module ndp_act
     verdict_item.seq = verdict_in.job.seq;
     verdict_item.ack = verdict_in.job.ack;
     verdict_item.pay_len = verdict_in.job.pay_len;
+    verdict_item.prior_valid = verdict_in.job.prior_valid && !verdict_in.job.pseudo;
+    verdict_item.prior_nxt = verdict_in.job.prior_nxt;
     verdict_item.restart_alert = verdict_in.restarted && (verdict_in.job.kind != SK_RESTART);
     verdict_item.n_match = (verdict_in.n_match > MATCH_LIMIT) ? MATCH_LIMIT : verdict_in.n_match;
     verdict_item.overflow = verdict_in.overflow;
@@ -381,14 +385,15 @@ module ndp_act
   // COMMIT STAGE
   // Every effect of a decision takes place in one cycle, once each queue it
   // needs has room. A reset command must be taken before the pin is released,
-  // so the commit waits for it. A reset also needs room for its RST request,
-  // its marker in the egress queue and its read of the segment ends.
+  // so the commit waits for it. A reset also needs room for its RST request
+  // and its marker in the egress queue. Every tracked verdict, dropped ones
+  // included, goes to the segment ends, where it may load the direction's N.
   assign commit_fire = commit_valid &&
                        (!commit_hdr || hdr_rec_valid) &&
-                       (!send_reset || (commit_rst_sent && rst_ready && egress_ready && seg_ready)) &&
+                       (!send_reset || (commit_rst_sent && rst_ready && egress_ready)) &&
                        (!commit.pinned || pin_ready) &&
                        ((fate == FATE_DROP) ? drop_ready : egress_ready) &&
-                       (!seg_update || seg_ready);
+                       (!commit.tracked || seg_ready);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -486,20 +491,23 @@ module ndp_act
 
   // SEGMENT ENDS
   ndp_act_segend u_segend (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .fill_valid(fill_valid),
-      .fill      (fill),
-      .upd_valid (commit_fire && (seg_update || send_reset)),
-      .upd_ready (seg_ready),
-      .upd_entry (commit.entry),
-      .upd_dir   (commit.dir),
-      .upd_end   (commit.seg_end),
-      .upd_fresh (commit.fresh),
-      .upd_read  (send_reset),
-      .ends_valid(ends_valid),
-      .ends_flags(ends_flags),
-      .ends_seq  (ends_seq)
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .fill_valid     (fill_valid),
+      .fill           (fill),
+      .upd_valid      (commit_fire && commit.tracked),
+      .upd_ready      (seg_ready),
+      .upd_entry      (commit.entry),
+      .upd_dir        (commit.dir),
+      .upd_end        (commit.seg_end),
+      .upd_prior_valid(commit.prior_valid),
+      .upd_prior_nxt  (commit.prior_nxt),
+      .upd_advance    (seg_update),
+      .upd_fresh      (commit.fresh),
+      .upd_read       (send_reset),
+      .ends_valid     (ends_valid),
+      .ends_flags     (ends_flags),
+      .ends_seq       (ends_seq)
   );
 
   // RST GENERATION

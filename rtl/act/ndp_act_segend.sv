@@ -13,17 +13,23 @@ module ndp_act_segend
     input  logic  [ENTRY_W-1:0] upd_entry,
     input  logic                upd_dir,
     input  logic  [       31:0] upd_end,
-    input  logic                upd_fresh,   // new connection: load, do not compare
-    input  logic                upd_read,    // reset request: read both ends, write nothing
+    input  logic                upd_prior_valid,
+    input  logic  [       31:0] upd_prior_nxt,    // N before the segment
+    input  logic                upd_advance,      // forwarded: move the end
+    input  logic                upd_fresh,        // new connection: clear both ends
+    input  logic                upd_read,         // reset request: read both ends, write nothing
     output logic                ends_valid,
     output logic  [        1:0] ends_flags,
-    output logic  [       63:0] ends_seq     // direction 1 on top
+    output logic  [       63:0] ends_seq          // direction 1 on top
 );
 
   typedef struct packed {
     logic [ENTRY_W-1:0] entry;
     logic               dir;
     logic [31:0]        seg_end;
+    logic               prior_valid;
+    logic [31:0]        prior_nxt;
+    logic               advance;
     logic               fresh;
     logic               read;
   } upd_t;
@@ -44,6 +50,9 @@ module ndp_act_segend
   word_t                     stage_old;
   word_t                     old_word;
   word_t                     new_word;
+  logic                      own_valid;
+  logic                      own_load;
+  logic                      own_behind;
   logic                      stage_hit;
   logic                      stage_write;
   logic                      stage_done;
@@ -61,6 +70,9 @@ module ndp_act_segend
           entry: upd_entry,
           dir: upd_dir,
           seg_end: upd_end,
+          prior_valid: upd_prior_valid,
+          prior_nxt: upd_prior_nxt,
+          advance: upd_advance,
           fresh: upd_fresh,
           read: upd_read
       };
@@ -101,13 +113,27 @@ module ndp_act_segend
     end else begin
       old_word = word_t'(ram_rdata);
     end
+  end
+
+  // An end that is not valid takes the N the segment found, when ndp_tcp knew
+  // it, whatever the verdict. A segment dropped after a pickup then leaves the
+  // end where the receiver still expects it. The two compares are made in
+  // parallel to keep the load off the compare path.
+  always_comb begin
+    own_valid = old_word.valid[stage.dir] && !stage.fresh;
+    own_load = !own_valid && stage.prior_valid;
+    own_behind = own_load ? seq_lt(stage.prior_nxt, stage.seg_end) :
+        seq_lt(old_word.seg_end[stage.dir], stage.seg_end);
+
     new_word = old_word;
     if (stage.fresh) begin
       new_word.valid = '0;
     end
-    if (stage.fresh || !old_word.valid[stage.dir] || seq_lt(
-            old_word.seg_end[stage.dir], stage.seg_end
-        )) begin
+    if (own_load) begin
+      new_word.valid[stage.dir]   = 1'b1;
+      new_word.seg_end[stage.dir] = stage.prior_nxt;
+    end
+    if (stage.advance && (!(own_valid || own_load) || own_behind)) begin
       new_word.valid[stage.dir]   = 1'b1;
       new_word.seg_end[stage.dir] = stage.seg_end;
     end
@@ -137,6 +163,7 @@ module ndp_act_segend
   end
 
   // READ RESULT
+  // A read writes nothing, but reports the ends with its own load applied.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       ends_valid <= 1'b0;
@@ -147,8 +174,8 @@ module ndp_act_segend
 
   always_ff @(posedge clk) begin
     if (stage_valid && stage.read) begin
-      ends_flags <= old_word.valid;
-      ends_seq   <= old_word.seg_end;
+      ends_flags <= new_word.valid;
+      ends_seq   <= new_word.seg_end;
     end
   end
 

@@ -339,10 +339,12 @@ module ndp_tcp_rules
         job.hold    = 1'b1;
         job.closes  = 1'b1;
       end
-      job.kind      = kind;
-      job.fresh     = own.scan_reset && !repeated;
-      job.rec_write = takes_record;
-      job.rec_slot  = chk.slot;
+      job.kind        = kind;
+      job.fresh       = own.scan_reset && !repeated;
+      job.prior_valid = own.syn_seen;
+      job.prior_nxt   = own.nxt;
+      job.rec_write   = takes_record;
+      job.rec_slot    = chk.slot;
       if (seg_class == CL_RETRANS) begin
         job.rec_first     = chain_order[0];
         job.rec_count     = chain_count;
