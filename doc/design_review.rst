@@ -375,8 +375,12 @@ are what it could show.
        and the RST of a later reset carries that later sequence, which the
        receiver ignores.
      - major
-     - Not changed; listed in the known issues.
-     - ``test_races.PickupDropThenResetTest``.
+     - Every job carries the N its direction had before the segment. A
+       verdict that finds its direction's end not valid loads that N first,
+       whatever the verdict, and only a forward moves the end on.
+     - ``test_races.PickupDropThenResetTest``;
+       ``test_rst_basic.RstPickupFallbackTest`` for a reset on the pickup
+       segment itself.
    * - D10
      - A packet in mid-scan at a swap is rescanned in the new table from the
        old table's state, with no flagged restart.

@@ -962,12 +962,24 @@ Reset state of a flow
 ndp_act keeps, per cache entry, a reset bit and, per direction, the end of
 the last forwarded segment (sequence of its last byte + 1, FIN included)
 with a valid bit. A fill of the entry clears the reset bit and loads each
-end from the record's N, valid only for a synchronized direction. A
-forwarded segment moves its direction's end forward only (modulo 2^32) and
-sets it valid. The SYN job of a new connection clears the reset bit and
-both valid bits before it is decided. A reset verdict on a flow whose reset
-bit is already set is dropped as ``RESET_FLOW`` and sends neither a second
-reset-flow command nor RSTs.
+end from the record's N, valid only for a synchronized direction. The SYN
+job of a new connection clears the reset bit and both valid bits before it
+is decided.
+
+Every job carries the N of its direction as ndp_tcp found it before the
+segment, when the direction was synchronized by then. A picked-up
+direction, or a direction of an established flow seen for the first time,
+is synchronized by its first segment with N equal to that segment's
+sequence number. When a verdict of a tracked job finds its direction's end
+not valid and the job carries N, the end is loaded with that N and set
+valid first, whatever the verdict. A forwarded segment then moves its
+direction's end forward only (modulo 2^32) and sets it valid. Other
+verdicts leave it. After a pickup, a segment dropped by a rule therefore
+leaves the end at its own sequence number, which the receiver still
+expects, although N has moved past it.
+
+A reset verdict on a flow whose reset bit is already set is dropped as
+``RESET_FLOW`` and sends neither a second reset-flow command nor RSTs.
 
 RST generation
 --------------
@@ -981,13 +993,16 @@ untracked packet with a reset match is dropped with ``RULE`` and sends no
 RST, because there is no flow state to close.
 
 When the verdict is decided, ndp_act copies into the reset request both
-directions' ends with their valid bits (see Reset state of a flow), the
+directions' ends with their valid bits, after the offending direction's
+load (see Reset state of a flow), the
 offending segment's sequence and ACK numbers and its headers, so a later
 refill of the entry cannot change them. The two RSTs carry two numbers:
 
 * *Sr*, the offending direction's end when it is valid, else the sequence
   number of the offending segment's first payload byte (its sequence
-  number, plus one when it carries SYN).
+  number, plus one when it carries SYN). The end is not valid only when
+  the direction had no N before the offending segment, as for the SYN that
+  opens a connection.
 * *Ss*, the reverse direction's end when it is valid, else the offending
   segment's ACK field, taken whether or not its ACK flag is set.
 

@@ -71,6 +71,10 @@ Verification gaps
 * ``test_startup.LoadErrorResponseTest`` fails because an SLVERR on a
   transition row of the image does not set ``STATUS.load_error``. The same
   error on the header does.
+* The RST model (``dv/model/rst.py``) does not load a direction's end from
+  the job's N at a verdict that finds it not valid, and still falls back to
+  the offending segment's sequence. ``test_races.PickupDropThenResetTest``
+  puts the loaded end into the expected RSTs itself.
 * The choices of the RST that the specification does not fix yet (flags, ACK
   without the ACK flag, TTL, IPv4 ID, padding, tdest and reason) are named
   constants in ``dv/model/rst.py``, each taken as widely as the requirements
