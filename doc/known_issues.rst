@@ -25,11 +25,6 @@ Open faults
 * A load that ends with an error response during the swap pause leaves the
   rows partly written, and scanning resumes on them until software loads an
   image again (review row D12, ``test_races.SwapRowErrorTest`` fails).
-* After a midstream pickup no end of the last forwarded segment is valid,
-  so when a rule drops a segment and a later one hits a reset rule, the RST
-  to the receiver carries the later segment's sequence, which a receiver
-  that checks RSTs strictly ignores (review row D9,
-  ``test_races.PickupDropThenResetTest`` fails).
 * A coalesced retransmission that fills a gap and overlaps held segments
   leaves a frame out of order and strands the held ones until the hold
   timeout (review row D7, ``test_races.CoalescedOverHeldTest`` fails).
@@ -64,6 +59,10 @@ Verification gaps
 * The RST checker accepts RST alone or RST with ACK, any TTL, IPv4 ID and
   padding, which is wider than the fields the specification now fixes.
 * The model does not predict the hit and miss counters.
+* The RST model does not load a direction's end from the job's N at a
+  verdict that finds it not valid, and still falls back to the offending
+  segment's sequence. ``test_races.PickupDropThenResetTest`` puts the loaded
+  end into the expected RSTs itself.
 * Random traffic sends its reconnections only once every packet of the old
   connection has left, so a reconnecting SYN that meets the old connection's
   pins (and is ``CLOSED``) is shown by directed tests only.
