@@ -534,8 +534,9 @@ cell count (cells of accepted packets not yet released).
   miss has not finished its DRAM reads, while a miss that finished them
   before the error installs as usual. Cached flows go on, and no DRAM way is
   read again, so a way whose write-back failed never resumes without a
-  flagged restart. The table clear ends the error when it starts, and an
-  error on one of its own writes sets it again.
+  flagged restart. The error ends when the table clear has finished (when
+  ``STATUS.clear_busy`` falls), so misses during the clear take the full
+  table outcome too. An error on one of the clear's own writes keeps it set.
 * Packets of a flow keep their order when it moves from untracked to
   tracked. A tracked packet that finds no other packet of its flow direction
   waiting for an engine is not given to an engine until every untracked
@@ -1092,7 +1093,7 @@ again when the load is done.
      - ``STATUS``
      - RO
      - [0] clear busy, [1] load busy, [2] image valid, [3] load error, [4]
-       table error (until the next table clear)
+       table error (until a table clear has finished)
    * - 0x014
      - ``FREE_CELLS``
      - RO

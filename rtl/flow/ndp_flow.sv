@@ -65,6 +65,7 @@ module ndp_flow
 
   // STATUS
   logic                      clear_inval;
+  logic                      clear_done;
   logic                      tags_idle;
   logic                      mshr_idle;
   logic                      store_idle;
@@ -81,6 +82,7 @@ module ndp_flow
   logic                      read_error;
   logic                      write_error;
   logic                      table_error_q;
+  logic                      clear_error_q;
   logic       [         2:0] error_backlog_q;
 
   ndp_flow_hash u_hash (
@@ -248,6 +250,7 @@ module ndp_flow
       .unit_idle   (tags_idle && mshr_idle && store_idle),
       .clear_busy  (clear_busy),
       .clear_inval (clear_inval),
+      .clear_done  (clear_done),
       .awvalid     (axi.awvalid),
       .awready     (axi.awready),
       .awid        (axi.awid),
@@ -271,15 +274,24 @@ module ndp_flow
   // A read and a write error can arrive together, so events wait in a
   // small backlog and leave one a cycle. A full backlog drops events, which
   // takes errors on nearly every cycle.
+  // The error holds until the clear has written its last bucket, because a
+  // miss racing the clear could otherwise read a bucket not yet cleared. An
+  // error on one of the clear's own writes keeps it set after the clear.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       table_error_q   <= 1'b0;
+      clear_error_q   <= 1'b0;
       error_backlog_q <= '0;
     end else begin
       if (read_error || write_error) begin
         table_error_q <= 1'b1;
-      end else if (clear_inval) begin
-        table_error_q <= 1'b0;
+      end else if (clear_done) begin
+        table_error_q <= clear_error_q;
+      end
+      if (clear_inval) begin
+        clear_error_q <= 1'b0;
+      end else if (clear_busy && (read_error || write_error)) begin
+        clear_error_q <= 1'b1;
       end
       if (error_backlog_q != '1) begin
         error_backlog_q <= error_backlog_q + 3'(read_error) + 3'(write_error)

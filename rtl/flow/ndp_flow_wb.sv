@@ -35,6 +35,7 @@ module ndp_flow_wb
     input  logic unit_idle,
     output logic clear_busy,
     output logic clear_inval,
+    output logic clear_done,
 
     // DRAM WRITES
     output logic                  awvalid,
@@ -372,6 +373,7 @@ module ndp_flow_wb
   // TABLE CLEAR
   assign clear_inval = clear_start && !clear_active_q;
   assign clear_busy = clear_active_q;
+  assign clear_done = clear_active_q && clear_index_q == clear_total && clear_out_q == '0;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -382,7 +384,7 @@ module ndp_flow_wb
       if (clear_inval) begin
         clear_active_q <= 1'b1;
         clear_index_q  <= '0;
-      end else if (clear_active_q && clear_index_q == clear_total && clear_out_q == '0) begin
+      end else if (clear_done) begin
         clear_active_q <= 1'b0;
       end
       if (engine_q == E_AW_CLEAR && aw_fire) begin
