@@ -56,8 +56,10 @@ module ndp_flow_sweep
           end
         end
         S_FLY: begin
+          // The interval counts from the cycle the visit took its MSHR.
           if (taken) begin
-            state_q  <= S_WAIT;
+            state_q  <= interval <= 16'd1 ? S_ASK : S_WAIT;
+            wait_q   <= 16'd1;
             bucket_q <= (bucket_q + BUCKET_W'(1)) & bucket_mask;
           end else if (refused) begin
             state_q <= S_ASK;
