@@ -206,8 +206,20 @@ package ndp_flow_pkg;
     return idle > limit;
   endfunction
 
-  function automatic logic [1:0] plru_victim(input logic [2:0] plru);
-    return plru[0] ? {1'b1, plru[2]} : {1'b0, plru[1]};
+  // The tree is followed over the ways that may be chosen, so a blocked way
+  // turns each choice to its sibling instead of to a fixed way.
+  function automatic logic [1:0] plru_pick(input logic [2:0] plru, input logic [WAYS-1:0] allowed);
+    logic half;
+    logic leaf;
+    half = plru[0];
+    if (!allowed[{half, 1'b0}] && !allowed[{half, 1'b1}]) begin
+      half = ~half;
+    end
+    leaf = half ? plru[2] : plru[1];
+    if (!allowed[{half, leaf}]) begin
+      leaf = ~leaf;
+    end
+    return {half, leaf};
   endfunction
 
   function automatic logic [2:0] plru_touch(input logic [2:0] plru, input logic [1:0] way);

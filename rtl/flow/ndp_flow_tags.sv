@@ -441,15 +441,13 @@ module ndp_flow_tags
       free_ways[w] = unpinned[w] && !set_valid[w];
       syn_ways[w] = unpinned[w] && set_valid[w] && stage2_meta.way[w].state == FS_SYN_ONLY;
     end
-    lru_way = plru_victim(stage2_meta.plru);
+    lru_way = plru_pick(stage2_meta.plru, unpinned);
     if (|free_ways) begin
       victim = first_way(free_ways);
     end else if (|syn_ways) begin
       victim = first_way(syn_ways);
-    end else if (unpinned[lru_way]) begin
-      victim = lru_way;
     end else begin
-      victim = first_way(unpinned);
+      victim = lru_way;
     end
     victim_found = |unpinned;
     victim_valid = set_valid[victim];
