@@ -237,7 +237,7 @@ module ndp_flow_mshr
     for (int m = 0; m < MSHRS; m++) begin
       walk_req[m] = state_q[m] == M_WALK && count_q[m] != '0;
       inst_req[m] = state_q[m] == M_INSTALL;
-      res_req[m]  = state_q[m] == M_RESOLVE && !table_error;
+      res_req[m]  = state_q[m] == M_RESOLVE;
       ar_req[m]   = (state_q[m] == M_AR_BUCKET && !wb_hit[m]) || state_q[m] == M_AR_RECORD;
     end
   end
@@ -602,6 +602,9 @@ module ndp_flow_mshr
               end
             end
           end
+          // The table error is kept out of the resolver requests for timing.
+          // A resolution started in the cycle of an error finds this MSHR in
+          // the walk and is dropped.
           M_RESOLVE: begin
             if (table_error) begin
               fail = 1'b1;
