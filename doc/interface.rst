@@ -495,6 +495,8 @@ cell count (cells of accepted packets not yet released).
   is authoritative), reads the record of a tag match and installs the flow
   in an unpinned way of the set (invalid first, then SYN-only, then the way
   that the set's tree pseudo-LRU names), writing back a dirty victim. The
+  tree is followed over the ways that may be chosen, so where the older half
+  or way is blocked the choice goes to its sibling. The
   waiting packets of that flow then replay in arrival order ahead of any
   newer packet of the flow.
 * A miss that opens the MSHR of its bucket while its flow's record waits in
