@@ -323,9 +323,11 @@ are what it could show.
        ended when a table clear starts, a miss before the clear reaches the
        bucket would resume from the old record.
      - critical
-     - After an error nothing is read from DRAM until a clear. The table
-       clear must only be issued while disabled and idle.
-     - Rule of the table clear; ``test_races.ClearAfterWritebackErrorTest``.
+     - After an error nothing is read from DRAM until a clear, and the error
+       ends only when the clear has written its last bucket, so misses during
+       the clear take the table-full outcome.
+     - Table error rule of the specification;
+       ``test_races.ClearAfterWritebackErrorTest`` (passes in both builds).
    * - D3
      - A cached flow whose bucket shares a pseudo-direction with a busy
        untracked flow waits for its untracked jobs whenever its queue turns
@@ -341,15 +343,22 @@ are what it could show.
      - critical
      - A dirty way whose earlier copy is still in the write-back buffer is
        not chosen as a victim, and a miss takes the record from the buffer.
-     - Unit test of a merge racing a miss; ``test_races.WritebackReorderTest``.
+       The victim follows the pseudo-LRU tree over the ways that may be
+       chosen. It used to fall back to the lowest free way whenever the named
+       way was blocked, which evicted one way over and over.
+     - Unit test of a merge racing a miss. ``test_races.WritebackReorderTest``
+       fails because its eviction helper runs out of new flows while F is
+       held back (see the known issues).
    * - D5
      - The sweep decides to retire a cached way, and a hit or another
        bucket's victim choice takes the entry before the retire lands.
      - critical
      - The sweep's retire of a cached way goes through the set pipeline,
-       which checks the pin and the key in the cycle it acts.
-     - ``a_sweep_unpinned`` in the ndp_flow checker; unit test of a pinned
-       way; ``test_races.SweepRetireRaceTest``.
+       which checks the pin and the key in the cycle it acts. The interval
+       now counts from the cycle a visit took its MSHR.
+     - ``a_swept_unpinned`` in the ndp_flow checker; unit test of a pinned
+       way. ``test_races.SweepRetireRaceTest`` fails because its window
+       allows two cycles a visit (see the known issues).
    * - D6
      - With one sweep pass of exactly 2^16 ticks, a dead flow is seen at the
        same idle time on every visit and never retired.

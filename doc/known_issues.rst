@@ -58,6 +58,25 @@ Verification gaps
   counts only while it passes there.
 * ``test_flow.SignatureMiddleLastTest`` fails in both builds because the
   out-of-order table is not built (listed in ``dv/tests/known_failures.txt``).
+* ``test_flow_table.RecordReadErrorTest`` fails because the test opens a
+  flow of another bucket while the failing record read is in flight. That
+  miss reads its bucket before the error response returns, so it installs as
+  the specification allows and its handshake is forwarded. The model applies
+  the error at once and expects ``TABLE_FULL``. The test should wait for
+  ``STATUS.table_error`` before it opens the late flow.
+* ``test_races.WritebackReorderTest`` (review row D4) fails since the
+  write-back merge. F's miss now takes its record from the buffer at once,
+  and F cannot be a victim while its held write is open, so the second
+  eviction uses up the new flows of the set. The evict helper raises on that
+  even when it is called with ``require=False``.
+* ``test_races.SweepRetireRaceTest`` (review row D5) fails because it allows
+  two cycles a bucket visit. A visit holds an MSHR for its bucket read, so
+  with 8 MSHRs and the bench's 40-cycle read latency the small build visits
+  a bucket every 6.7 cycles, and a pass over 4,096 buckets outlasts the
+  test's window of 24,576 cycles. The window should follow from the MSHR
+  count and the read latency. In the large build the test finds no newcomer
+  flow, because 4,096 buckets over 1,024 sets leave four buckets a set and
+  G's set mates take all of them.
 * ``test_regs.RegisterAccessTest``, ``test_regs.RegisterHeaderTest`` and
   ``test_startup.StartupTest`` fail because the block and the register header
   do not have ``TIMEOUT_HOLD``, ``SWEEP_INTERVAL`` and the table-error bits yet.
@@ -96,7 +115,9 @@ Timing
 
 * The large build meets 400 MHz only by the synthesis layout estimate (+13
   ps, ``make synth``). With ideal clocks and unbuffered wide nets the table
-  error flag of ndp_flow misses by 1,119 ps on its way into the MSHR state.
+  error flag of ndp_flow missed by 1,119 ps on its way into the MSHR state.
+  The flag no longer feeds the resolver's arbiter, and synthesis has not been
+  run since.
   The dispatcher meets the clock (+176 ps) since its queue requests are
   registered ahead of the arrays. ndp_regs, ndp_scan, the AXI
   arbiter, ndp_parse and ndp_tcp miss by 229 ps or less. Layout has not
