@@ -326,7 +326,8 @@ are what it could show.
      - After an error nothing is read from DRAM until a clear, and the error
        ends only when the clear has written its last bucket, so misses during
        the clear take the table-full outcome.
-     - Table error rule of the specification;
+     - Table error rule of the specification; the unit bench's table clear
+       checks that the error holds while the clear runs;
        ``test_races.ClearAfterWritebackErrorTest`` (passes in both builds).
    * - D3
      - A cached flow whose bucket shares a pseudo-direction with a busy

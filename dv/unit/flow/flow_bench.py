@@ -614,6 +614,8 @@ class FlowBench:
         self.clearing = True
         self.cleared = set()
         dut = self.dut
+        # a table error holds until the clear has finished
+        in_error = int(dut.table_error.value)
         dut.clear_start.value = 1
         await RisingEdge(dut.clk)
         dut.clear_start.value = 0
@@ -622,6 +624,8 @@ class FlowBench:
         for _ in range(200000):
             if not int(dut.clear_busy.value):
                 break
+            assert not in_error or int(dut.table_error.value), \
+                "table_error ended while the clear was running"
             await RisingEdge(dut.clk)
         assert not int(dut.clear_busy.value), "clear_busy stuck"
         for _ in range(100):
