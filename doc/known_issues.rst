@@ -28,17 +28,23 @@ Open faults
 * A coalesced retransmission that fills a gap and overlaps held segments
   leaves a frame out of order and strands the held ones until the hold
   timeout (review row D7, ``test_races.CoalescedOverHeldTest`` fails).
-* The table error ends when a table clear starts, not when it ends, so a
-  miss racing a clear issued under traffic (which the specification
-  forbids) can read an older record (review row D2,
-  ``test_races.ClearAfterWritebackErrorTest`` fails).
-* ``test_flow_table.RecordReadErrorTest`` fails in both builds: three frames
-  of the flow whose record read failed leave forwarded where the model
-  expects the table-full outcome. The cause is not settled yet.
-* ``test_races.SweepRetireRaceTest`` (review row D5) and
-  ``test_races.WritebackReorderTest`` (D4) fail in both builds because the
-  test does not reach its case: no sweep read of the chosen bucket is seen
-  in the test's window, and no new flow of the set is left to evict with.
+* ``test_flow_table.RecordReadErrorTest`` fails in both builds because the
+  test opens a flow of another bucket while the failing record read is in
+  flight. That miss reads its bucket before the error response returns, so
+  it installs as the specification allows and its handshake is forwarded,
+  while the model applies the error at once. The test should wait for
+  ``STATUS.table_error`` before it opens the late flow.
+* ``test_races.WritebackReorderTest`` (review row D4) fails because the
+  evicted flow now takes its record from the write-back buffer and is not a
+  victim while its held write is open, so the test's second eviction runs
+  out of new flows of the set.
+* ``test_races.SweepRetireRaceTest`` (review row D5) fails because its
+  window allows two cycles a bucket visit, while a visit holds an MSHR for
+  its bucket read (one visit every 6.7 cycles in the small build at the
+  bench's read latency), and in the large build it finds no newcomer flow
+  for the set. The race itself is not shown at the top level yet.
+* No test checks that every pin count returns to zero when the block is
+  idle.
 * While a bucket is full and fails open, a cached flow whose bucket shares
   a pseudo-direction with busy untracked traffic waits for those untracked
   jobs each time its queue turns non-empty, although it has no order with
@@ -86,8 +92,10 @@ Timing
   compare in ndp_parse by 99 ps. Two attempts were made at the earlier
   misses of the MSHR response path, the image loader, the dispatcher's queue
   address and a table copy's macro address, which now meet the clock. The
-  paths above appeared with the features of this release. Layout has not
-  been run, so no figure is confirmed.
+  paths above appeared with the features of this release. The table error
+  flag has since been taken out of the resolver's arbiter requests, which
+  synthesis has not timed yet. Layout has not been run, so no figure is
+  confirmed.
 * The write-address select of ``ndp_ram_dp`` sits in the DFA table loop; the
   loop still closes with +643 ps unbuffered.
 
