@@ -30,22 +30,28 @@ Verification gaps
 
 * Line and branch coverage and the formal proofs are not run, although every
   unit now runs at the top level.
-* Every unit's mutants run in CI. Three rows survive their tests, so
-  ``make mutants`` fails:
+* Every unit's mutants run in CI. M31 survives its test, so
+  ``make mutants`` fails. The fault loads the frame-done registers of
+  ndp_pbuf_wr also on a last beat that waits, and we hold it to be
+  equivalent:
 
-  * M14 (ndp_act_segend) changes only the end of the last forwarded segment,
-    which feeds RST generation alone. RST generation is not built, so no
-    port shows the fault yet. Its RST tests should kill it.
-  * M23 (an extra turn of the checksum tree loop in ndp_parse_sum) survives
-    every test tried (``test_flow.HandshakeAlertCloseTest``,
-    ``test_flow.BadFramesTest``, ``test_traffic.RandomMixedTest``). It may
-    be equivalent like M28, which needs a proof.
-  * M31 (ndp_pbuf_wr, the end of a frame's write taken on ``last`` alone)
-    survives every test tried, also ``test_mutants.BufferFullTest``, which
-    stalls ingress on a full buffer.
+  * The registers are read only in the cycle after a last beat is taken
+    (``wr.done``), and both versions load them at that take.
+  * The packet table write is enabled by ``wr.done``, and the parser latches
+    the registers only on ``wr.done``. Its direct path samples them when
+    ``p1_valid`` is set, which the same take sets, because the parser takes
+    a beat it keeps only when the buffer takes it.
+  * An extra load by a waiting last beat is therefore overwritten at that
+    beat's take before anything reads it.
 
-* Mutant M28 is waived: its extra loop turn writes an index that the array
-  does not have, which simulation and synthesis both discard.
+  ``test_mutants.LastBeatWaitTest`` makes last beats wait right behind a
+  frame that has ended, and the mutant passes it. Both waivers are in use
+  (M23, M28), so the row stays failing until it is waived in place of one
+  of them or redrawn.
+* Mutants M23 and M28 are waived. Each extra loop turn writes an index that
+  its array does not have (``sum[OUTS]`` in ndp_parse_sum,
+  ``cmap_data[KEEP_W]`` in ndp_scan), which simulation and synthesis both
+  discard.
 * The unit benches of ndp_flow and ndp_scan fail in both builds on this
   branch (38 tests), because the job and lookup fields in the package
   changed and the benches were not brought along. Until they pass, the kills

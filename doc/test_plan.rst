@@ -78,7 +78,7 @@ Top-level tests
      - the RST to the receiver after a verified retransmission and a segment
        dropped by a rule carries the end of the last forwarded segment, and
        after an evict and refill the RST to the sender takes the reverse end
-       from the record's N rather than a lagging ACK (P4, C2)
+       from the record's N rather than a lagging ACK (P4, C2, kills M14)
    * - ``test_flow.HandshakeAlertCloseTest``
      - handshake, data, a match alert, close
    * - ``test_flow.SignatureThreeSegmentsTest``
@@ -278,6 +278,13 @@ Top-level tests
      - egress held until the packet buffer is full and ingress stalls, then
        every frame leaves and every cell returns (written for M31, which it
        does not kill)
+   * - ``test_mutants.LastBeatWaitTest``
+     - one-beat frames of varying length from 8 flows (large build: 24),
+       with a five-beat frame every fourth round, while egress is held until
+       ingress stalls on a full buffer. Once egress runs, last beats wait for
+       a cell right behind a frame that has just ended, and every frame must
+       leave with its own length and payload (written for M31, which is
+       equivalent)
    * - ``test_load.LoadSpreadTest``
      - backlogged flows among light ones at the full ingress rate (B5): no
        drop, at most one engine holds a direction, the dispatcher never goes

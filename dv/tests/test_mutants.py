@@ -160,3 +160,48 @@ class BufferFullTest(NdpTest):
         self.logger.info(f"ingress stalled with {free} free cells")
         set_pauses(bench.tx, None)
         await sender
+
+
+@pyuvm.test()
+class LastBeatWaitTest(NdpTest):
+    """Last beats that wait for a cell right after the previous frame has ended."""
+
+    rx_valid = dram_ready = 1.0
+    watchdog_cycles = 400000
+
+    async def body(self):
+        bench = self.bench
+        dut = cocotb.top
+        connections = [Connection(f"10.43.0.{index + 1}", "10.43.1.1", 44100 + index, 80)
+                       for index in range(8 if SMALL else 24)]
+        for connection in connections:
+            await self.send(connection.handshake())
+        await self.drain()
+
+        # one-beat frames of differing lengths, with a five-beat frame every fourth round
+        frames_out = []
+        for round_index in range(64):
+            for index, connection in enumerate(connections):
+                length = 1 + (round_index + index) % 10
+                if round_index % 4 == 3:
+                    length = 260 + (round_index + index) % 60
+                payload = bytes(0x30 + (round_index + index + k) % 10 for k in range(length))
+                frames_out.append((connection.data(0, payload), connection.port_of(0)))
+
+        # Egress is held until ingress stalls. A one-beat frame needs a cell for
+        # its last beat, so once egress runs again each freed cell lets a waiting
+        # last beat in right behind the frame before it.
+        set_pauses(bench.tx, itertools.repeat(True))
+        sender = cocotb.start_soon(self.send(frames_out))
+        stalled = 0
+        while stalled < 500:
+            await RisingEdge(dut.clk)
+            if int(dut.s_axis_rx_tvalid.value) and not int(dut.s_axis_rx_tready.value):
+                stalled += 1
+            if bench.cycle > self.watchdog_cycles // 2:
+                raise TestFailure("the packet buffer never filled")
+        free = await bench.read(regs.FREE_CELLS) & 0xFFF
+        self.logger.info(f"ingress stalled with {free} free cells")
+
+        set_pauses(bench.tx, None)
+        await sender
