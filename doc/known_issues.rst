@@ -30,10 +30,27 @@ Verification gaps
 
 * Line and branch coverage and the formal proofs are not run, although every
   unit now runs at the top level.
-* Every unit's mutants run in CI. M31 survives its test, so
-  ``make mutants`` fails. The fault loads the frame-done registers of
-  ndp_pbuf_wr also on a last beat that waits, and we hold it to be
-  equivalent:
+* Every unit's mutants run in CI, and ``make mutants`` fails on the merged
+  design with these rows:
+
+  .. list-table::
+     :header-rows: 1
+
+     * - row
+       - outcome
+     * - M07 (ndp_regs_loader)
+       - survives ``test_startup.StartupTest``
+     * - M20 (ndp_scan), M32 (ndp_flow_mshr), M34 (ndp_disp_pick)
+       - the old text is no longer in the file, because the merge rewrote
+         the line
+     * - M25 (ndp_flow_tags)
+       - survives ``test_flow_unit.new_flow_then_hits``, whose bench is
+         out of date (see below)
+     * - M31 (ndp_pbuf_wr)
+       - survives ``test_mutants.LastBeatWaitTest`` and every other test
+
+* M31 loads the frame-done registers of ndp_pbuf_wr also on a last beat
+  that waits, and we hold it to be equivalent:
 
   * The registers are read only in the cycle after a last beat is taken
     (``wr.done``), and both versions load them at that take.
