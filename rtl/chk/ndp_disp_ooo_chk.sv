@@ -7,12 +7,14 @@ module ndp_disp_ooo_chk
     input logic rst_n,
 
     // TABLE
-    input logic  [  OOO_DIRS-1:0]                  dir_valid,
-    input logic  [  OOO_DIRS-1:0]                  dir_freeing,
-    input logic  [  OOO_DIRS-1:0][    ENTRY_W-1:0] dir_entry,
-    input logic  [  OOO_DIRS-1:0][OOO_COUNT_W-1:0] dir_count,
-    input held_t [  OOO_DIRS-1:0][   OOO_SEGS-1:0] list,
-    input logic  [OOO_POOL_W-1:0]                  held_cells,
+    input logic  [  OOO_DIRS-1:0]                      dir_valid,
+    input logic  [  OOO_DIRS-1:0]                      dir_freeing,
+    input logic  [  OOO_DIRS-1:0][        ENTRY_W-1:0] dir_entry,
+    input logic  [  OOO_DIRS-1:0][    OOO_COUNT_W-1:0] dir_count,
+    input logic  [  OOO_DIRS-1:0][    OOO_COUNT_W-1:0] dir_purge,
+    input logic  [  OOO_DIRS-1:0][OOO_DIR_CELLS_W-1:0] dir_cells,
+    input held_t [  OOO_DIRS-1:0][       OOO_SEGS-1:0] list,
+    input logic  [OOO_POOL_W-1:0]                      held_cells,
 
     // SEGMENTS IN AND OUT
     input logic              take,
@@ -109,6 +111,53 @@ module ndp_disp_ooo_chk
   assert property (@(posedge clk) disable iff (!rst_n)
     (32'(held_cells) == cells_sum) && (held_cells <= OOO_POOL_W'(OOO_POOL_CELLS)));
 
+  // CELLS OF AN ENTRY
+  // Each direction's count matches its list, the two directions of an entry
+  // stay under the entry cap, and covered heads are within the list.
+  logic bad_dir_cells;
+  logic over_entry;
+  logic bad_purge;
+
+  always_comb begin
+    logic [31:0] dir_sum;
+    logic [31:0] entry_sum;
+    bad_dir_cells = 1'b0;
+    over_entry    = 1'b0;
+    bad_purge     = 1'b0;
+    for (int k = 0; k < OOO_DIRS; k++) begin
+      dir_sum = '0;
+      for (int s = 0; s < OOO_SEGS; s++) begin
+        if (OOO_COUNT_W'(s) < dir_count[k]) begin
+          dir_sum = dir_sum + 32'(list[k][s].cells);
+        end
+      end
+      if (dir_valid[k] && (32'(dir_cells[k]) != dir_sum)) begin
+        bad_dir_cells = 1'b1;
+      end
+      if (dir_valid[k] ? (dir_purge[k] > dir_count[k]) : (dir_purge[k] != '0)) begin
+        bad_purge = 1'b1;
+      end
+      entry_sum = '0;
+      for (int j = 0; j < OOO_DIRS; j++) begin
+        if (dir_valid[k] && dir_valid[j] && (dir_entry[j] == dir_entry[k])) begin
+          entry_sum = entry_sum + 32'(dir_cells[j]);
+        end
+      end
+      if (entry_sum > 32'(OOO_ENTRY_CELLS)) begin
+        over_entry = 1'b1;
+      end
+    end
+  end
+
+  a_dir_cells :
+  assert property (@(posedge clk) disable iff (!rst_n) !bad_dir_cells);
+
+  a_entry_cap :
+  assert property (@(posedge clk) disable iff (!rst_n) !over_entry);
+
+  a_purge_in_list :
+  assert property (@(posedge clk) disable iff (!rst_n) !bad_purge);
+
   // ONE EXIT PER SEGMENT
   // Each handle taken in is marked until it leaves by re-entry or on the
   // command channel; it can neither be taken twice nor leave unmarked.
@@ -175,6 +224,8 @@ bind ndp_disp_ooo ndp_disp_ooo_chk u_ndp_disp_ooo_chk (
     .dir_freeing   (dir_freeing),
     .dir_entry     (dir_entry),
     .dir_count     (dir_count),
+    .dir_purge     (dir_purge),
+    .dir_cells     (dir_cells),
     .list          (list),
     .held_cells    (held_cells),
     .take          (held_evt),

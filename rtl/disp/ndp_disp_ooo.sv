@@ -33,16 +33,19 @@ module ndp_disp_ooo
   localparam int MAX_WAYS = WAYS - 1;  // ways of a set that held segments may pin
 
   // TABLE
-  logic  [  OOO_DIRS-1:0]                  dir_valid;
-  logic  [  OOO_DIRS-1:0]                  dir_freeing;
-  logic  [  OOO_DIRS-1:0]                  dir_closed;  // freed by a close
-  logic  [  OOO_DIRS-1:0][    ENTRY_W-1:0] dir_entry;
-  logic  [  OOO_DIRS-1:0]                  dir_side;
-  logic  [  OOO_DIRS-1:0][OOO_COUNT_W-1:0] dir_count;
-  logic  [  OOO_DIRS-1:0][     TIME_W-1:0] dir_stamp;
-  held_t [  OOO_DIRS-1:0][   OOO_SEGS-1:0] list;
-  logic  [OOO_POOL_W-1:0]                  held_cells;
-  logic                                    cmd_free;
+  logic  [  OOO_DIRS-1:0]                      dir_valid;
+  logic  [  OOO_DIRS-1:0]                      dir_freeing;
+  logic  [  OOO_DIRS-1:0]                      dir_closed;  // freed by a close
+  logic  [  OOO_DIRS-1:0][        ENTRY_W-1:0] dir_entry;
+  logic  [  OOO_DIRS-1:0]                      dir_side;
+  logic  [  OOO_DIRS-1:0][    OOO_COUNT_W-1:0] dir_count;
+  logic  [  OOO_DIRS-1:0][    OOO_COUNT_W-1:0] dir_purge;  // heads covered by in-order data
+  logic  [  OOO_DIRS-1:0]                      dir_purging;
+  logic  [  OOO_DIRS-1:0][OOO_DIR_CELLS_W-1:0] dir_cells;
+  logic  [  OOO_DIRS-1:0][         TIME_W-1:0] dir_stamp;
+  held_t [  OOO_DIRS-1:0][       OOO_SEGS-1:0] list;
+  logic  [OOO_POOL_W-1:0]                      held_cells;
+  logic                                        cmd_free;
 
   function automatic logic [OOO_SPAN_W-1:0] job_span(input logic [LEN_W-1:0] pay_len,
                                                      input logic fin);
@@ -83,6 +86,12 @@ module ndp_disp_ooo
 
   assign look_needed = !job.pseudo && (job.hold || (|look_entry));
 
+  always_comb begin
+    for (int k = 0; k < OOO_DIRS; k++) begin
+      dir_purging[k] = (dir_purge[k] != '0);
+    end
+  end
+
   // APPLY STAGE
   logic                s2_valid;
   job_t                s2_job;
@@ -115,16 +124,18 @@ module ndp_disp_ooo
   end
 
   // SELECTED DIRECTION
-  logic  [  OOO_DIR_W-1:0] hit_index;
-  logic                    matched;
-  logic                    blocked;
-  logic  [  OOO_DIR_W-1:0] free_index;
-  logic  [  OOO_DIR_W-1:0] s2_index;
-  held_t [   OOO_SEGS-1:0] cur_list;
-  logic  [OOO_COUNT_W-1:0] cur_count;
-  /* verilator lint_off UNUSEDSIGNAL */
-  held_t                   head;  // only its sequence is needed
-  /* verilator lint_on UNUSEDSIGNAL */
+  logic  [      OOO_DIR_W-1:0] hit_index;
+  logic                        matched;
+  logic                        blocked;
+  logic                        s2_wait;
+  logic  [       OOO_DIRS-1:0] peer_pick;
+  logic  [      OOO_DIR_W-1:0] peer_index;
+  logic  [OOO_DIR_CELLS_W-1:0] own_cells;
+  logic  [OOO_DIR_CELLS_W-1:0] peer_cells;
+  logic  [      OOO_DIR_W-1:0] free_index;
+  logic  [      OOO_DIR_W-1:0] s2_index;
+  held_t [       OOO_SEGS-1:0] cur_list;
+  logic  [    OOO_COUNT_W-1:0] cur_count;
 
   assign matched    = |s2_dir;
   assign hit_index  = OOO_DIR_W'(onehot_index(64'(s2_dir)));
@@ -132,32 +143,42 @@ module ndp_disp_ooo
   assign s2_index   = matched ? hit_index : free_index;
   assign cur_list   = list[hit_index];
   assign cur_count  = matched ? dir_count[hit_index] : '0;
-  assign head       = cur_list[0];
+  assign peer_pick  = s2_entry & ~s2_dir & dir_valid;
+  assign peer_index = OOO_DIR_W'(onehot_index(64'(peer_pick)));
+  assign own_cells  = matched ? dir_cells[hit_index] : '0;
+  assign peer_cells = (|peer_pick) ? dir_cells[peer_index] : '0;
 
   // A direction drained since the look-up was already being freed, so both
   // cases drop a new segment in the same way.
   assign blocked    = matched && (!dir_valid[hit_index] || dir_freeing[hit_index]);
 
-  // HOLD
-  held_t                  new_seg;
-  logic    [        31:0] new_stop;
-  logic    [OOO_SEGS-1:0] overlap;
-  logic    [OOO_SEGS-1:0] ahead;
-  logic    [OOO_SEGS-1:0] occupied;
-  logic                   new_way;
-  logic    [         2:0] ways_pinned;
-  logic    [OOO_POOL_W:0] pool_sum;
-  reason_e                hold_reason;
-  held_t   [OOO_SEGS-1:0] inserted;
+  // A job of an entry whose covered heads are still being freed waits, so the
+  // drain never shifts a list that the job changes in the same cycle.
+  assign s2_wait    = |(s2_entry & dir_purging);
 
-  assign new_seg.seq    = s2_job.seq;
-  assign new_seg.span   = job_span(s2_job.pay_len, s2_job.flags[TCP_FIN]);
+  // HOLD
+  held_t                         new_seg;
+  logic    [               31:0] new_stop;
+  logic    [       OOO_SEGS-1:0] overlap;
+  logic    [       OOO_SEGS-1:0] ahead;
+  logic    [       OOO_SEGS-1:0] occupied;
+  logic                          new_way;
+  logic    [                2:0] ways_pinned;
+  logic    [       OOO_POOL_W:0] pool_sum;
+  logic    [OOO_DIR_CELLS_W+1:0] entry_sum;
+  reason_e                       hold_reason;
+  held_t   [       OOO_SEGS-1:0] inserted;
+
+  assign new_seg.seq = s2_job.seq;
+  assign new_seg.span = job_span(s2_job.pay_len, s2_job.flags[TCP_FIN]);
   assign new_seg.handle = s2_job.handle;
-  assign new_seg.cells  = s2_job.cells;
-  assign new_stop       = new_seg.seq + 32'(new_seg.span);
-  assign new_way        = !s2_ways[s2_job.entry[1:0]];
-  assign ways_pinned    = 3'(s2_ways[0]) + 3'(s2_ways[1]) + 3'(s2_ways[2]) + 3'(s2_ways[3]);
-  assign pool_sum       = (OOO_POOL_W + 1)'(held_cells) + (OOO_POOL_W + 1)'(s2_job.cells);
+  assign new_seg.cells = s2_job.cells;
+  assign new_stop = new_seg.seq + 32'(new_seg.span);
+  assign new_way = !s2_ways[s2_job.entry[1:0]];
+  assign ways_pinned = 3'(s2_ways[0]) + 3'(s2_ways[1]) + 3'(s2_ways[2]) + 3'(s2_ways[3]);
+  assign pool_sum = (OOO_POOL_W + 1)'(held_cells) + (OOO_POOL_W + 1)'(s2_job.cells);
+  assign entry_sum      = (OOO_DIR_CELLS_W + 2)'(own_cells) + (OOO_DIR_CELLS_W + 2)'(peer_cells) +
+                          (OOO_DIR_CELLS_W + 2)'(s2_job.cells);
 
   always_comb begin
     for (int s = 0; s < OOO_SEGS; s++) begin
@@ -178,6 +199,8 @@ module ndp_disp_ooo
       hold_reason = RSN_OOO_TABLE;
     end else if (cur_count == OOO_COUNT_W'(OOO_SEGS)) begin
       hold_reason = RSN_OOO_TABLE;
+    end else if (entry_sum > (OOO_DIR_CELLS_W + 2)'(OOO_ENTRY_CELLS)) begin
+      hold_reason = RSN_OOO_TABLE;
     end else if (pool_sum > (OOO_POOL_W + 1)'(OOO_POOL_CELLS)) begin
       hold_reason = RSN_OOO_POOL;
     end
@@ -196,35 +219,51 @@ module ndp_disp_ooo
     end
   end
 
-  // RELEASE AND CLOSE
-  // Only a job that moved N (data or FIN in order) can reach the head; a
-  // retransmission ends at or below N, which is below every held segment.
-  logic [31:0] job_end;
-  logic        moves;
-  logic        reached;
-  logic        release_mark;
-  logic        closing;
+  // COVER, RELEASE AND CLOSE
+  // Only a job that moved N (data or FIN in order) can reach the table: a
+  // retransmission ends at or below N, which is at or below every held
+  // segment. Held segments that start before the job's end overlap it and
+  // are freed, and the one that starts exactly at its end is released.
+  logic [           31:0] job_end;
+  logic                   moves;
+  logic [   OOO_SEGS-1:0] below_end;
+  logic [   OOO_SEGS-1:0] at_end;
+  logic [OOO_COUNT_W-1:0] purge_count;
+  logic                   trims;
+  logic                   release_mark;
+  logic                   closing;
 
-  assign job_end      = s2_job.seq + 32'(s2_job.pay_len) + 32'(s2_job.flags[TCP_FIN]);
-  assign moves        = (s2_job.pay_len != '0) || s2_job.flags[TCP_FIN];
-  assign reached      = (cur_count != '0) && seq_le(head.seq, job_end);
-  assign closing      = s2_job.closes;
-  assign release_mark = !s2_job.hold && !closing && matched && !blocked && moves && reached;
+  assign job_end = s2_job.seq + 32'(s2_job.pay_len) + 32'(s2_job.flags[TCP_FIN]);
+  assign moves   = (s2_job.pay_len != '0) || s2_job.flags[TCP_FIN];
+  assign closing = s2_job.closes;
+
+  always_comb begin
+    purge_count = '0;
+    for (int s = 0; s < OOO_SEGS; s++) begin
+      below_end[s] = occupied[s] && seq_lt(cur_list[s].seq, job_end);
+      at_end[s]    = occupied[s] && (cur_list[s].seq == job_end);
+      purge_count  = purge_count + OOO_COUNT_W'(below_end[s]);
+    end
+  end
+
+  assign trims        = !s2_job.hold && !closing && matched && !blocked && moves && (|below_end);
+  assign release_mark = !s2_job.hold && !closing && matched && !blocked && moves && (|at_end);
 
   // OUTPUT NEEDS
   logic drop_new;
   logic insert;
 
-  assign drop_new      = s2_job.hold && !closing && (hold_reason != RSN_NONE);
-  assign insert        = s2_job.hold && !closing && (hold_reason == RSN_NONE);
-  assign s2_go         = s2_valid && (!drop_new || cmd_free) && (!insert || hold_wr_ready);
-  assign hold_wr_valid = s2_valid && insert;
-  assign hold_wr_job   = s2_job;
-  assign held_evt      = s2_go && insert;
+  assign drop_new = s2_job.hold && !closing && (hold_reason != RSN_NONE);
+  assign insert = s2_job.hold && !closing && (hold_reason == RSN_NONE);
+  assign s2_go = s2_valid && !s2_wait && (!drop_new || cmd_free) && (!insert || hold_wr_ready);
+  assign hold_wr_valid = s2_valid && !s2_wait && insert;
+  assign hold_wr_job = s2_job;
+  assign held_evt = s2_go && insert;
 
   // DRAIN
-  // Freed directions give back one segment a cycle from the head, in the
-  // cycles that the apply stage leaves the command register free.
+  // Freed directions and covered heads give back one segment a cycle from the
+  // head, in the cycles that the apply stage leaves the command register free.
+  logic  [ OOO_DIRS-1:0] drain_pending;
   logic  [ OOO_DIRS-1:0] drain_pick;
   logic  [OOO_DIR_W-1:0] drain_index;
   logic                  drain;
@@ -236,17 +275,18 @@ module ndp_disp_ooo
   always_comb begin
     drain_pick = '0;
     for (int k = OOO_DIRS - 1; k >= 0; k--) begin
-      if (dir_freeing[k]) begin
+      if (drain_pending[k]) begin
         drain_pick    = '0;
         drain_pick[k] = 1'b1;
       end
     end
   end
 
-  assign drain_index = OOO_DIR_W'(onehot_index(64'(drain_pick)));
-  assign drain       = (|dir_freeing) && cmd_free && !(s2_valid && drop_new);
-  assign drain_last  = dir_count[drain_index] == OOO_COUNT_W'(1);
-  assign drain_seg   = list[drain_index][0];
+  assign drain_pending = dir_freeing | dir_purging;
+  assign drain_index   = OOO_DIR_W'(onehot_index(64'(drain_pick)));
+  assign drain         = (|drain_pending) && cmd_free && !(s2_valid && !s2_wait && drop_new);
+  assign drain_last    = dir_count[drain_index] == OOO_COUNT_W'(1);
+  assign drain_seg     = list[drain_index][0];
 
   // RELEASE
   // A job only marks its direction. The marked head leaves the table when
@@ -266,7 +306,7 @@ module ndp_disp_ooo
   logic                  reading;
   logic                  reentry_valid_q;
 
-  assign release_ready = dir_release & dir_valid & ~dir_freeing;
+  assign release_ready = dir_release & dir_valid & ~dir_freeing & ~dir_purging;
 
   always_comb begin
     release_pick = '0;
@@ -291,6 +331,8 @@ module ndp_disp_ooo
       for (int k = 0; k < OOO_DIRS; k++) begin
         if (release_take && (release_index == OOO_DIR_W'(k))) begin
           dir_release[k] <= 1'b0;
+        end else if (s2_go && trims && (hit_index == OOO_DIR_W'(k))) begin
+          dir_release[k] <= release_mark;
         end else if (s2_go && release_mark && (hit_index == OOO_DIR_W'(k))) begin
           dir_release[k] <= 1'b1;
         end else if (!dir_valid[k]) begin
@@ -324,16 +366,23 @@ module ndp_disp_ooo
       dir_freeing <= '0;
       dir_closed  <= '0;
       dir_count   <= '0;
+      dir_purge   <= '0;
+      dir_cells   <= '0;
     end else begin
       for (int k = 0; k < OOO_DIRS; k++) begin
         if (drain && (drain_index == OOO_DIR_W'(k))) begin
           dir_count[k] <= dir_count[k] - OOO_COUNT_W'(1);
+          dir_cells[k] <= dir_cells[k] - OOO_DIR_CELLS_W'(drain_seg.cells);
+          if (dir_purging[k]) begin
+            dir_purge[k] <= dir_purge[k] - OOO_COUNT_W'(1);
+          end
           if (drain_last) begin
             dir_valid[k]   <= 1'b0;
             dir_freeing[k] <= 1'b0;
           end
         end else if (release_take && (release_index == OOO_DIR_W'(k))) begin
           dir_count[k] <= dir_count[k] - OOO_COUNT_W'(1);
+          dir_cells[k] <= dir_cells[k] - OOO_DIR_CELLS_W'(release_seg.cells);
           if (release_last) begin
             dir_valid[k] <= 1'b0;
           end
@@ -343,9 +392,14 @@ module ndp_disp_ooo
             dir_freeing[k] <= 1'b0;
             dir_closed[k]  <= 1'b0;
             dir_count[k]   <= OOO_COUNT_W'(1);
+            dir_purge[k]   <= '0;
+            dir_cells[k]   <= OOO_DIR_CELLS_W'(s2_job.cells);
           end else begin
             dir_count[k] <= dir_count[k] + OOO_COUNT_W'(1);
+            dir_cells[k] <= dir_cells[k] + OOO_DIR_CELLS_W'(s2_job.cells);
           end
+        end else if (s2_go && trims && (hit_index == OOO_DIR_W'(k))) begin
+          dir_purge[k] <= purge_count;
         end else if (s2_go && closing && s2_entry[k] && dir_valid[k] && !dir_freeing[k]) begin
           dir_freeing[k] <= 1'b1;
           dir_closed[k]  <= 1'b1;
@@ -406,7 +460,7 @@ module ndp_disp_ooo
     if (cmd_free) begin
       cmd_q        <= '0;
       cmd_q.pinned <= 1'b1;
-      if (s2_valid && drop_new) begin
+      if (s2_go && drop_new) begin
         cmd_q.handle    <= s2_job.handle;
         cmd_q.frame_len <= s2_job.frame_len;
         cmd_q.cells     <= s2_job.cells;
@@ -416,8 +470,14 @@ module ndp_disp_ooo
       end else begin
         cmd_q.handle <= drain_seg.handle;
         cmd_q.cells  <= drain_seg.cells;
-        cmd_q.reason <= dir_closed[drain_index] ? RSN_CLOSED : RSN_OOO_TABLE;
-        cmd_q.entry  <= dir_entry[drain_index];
+        if (dir_purging[drain_index]) begin
+          cmd_q.reason <= RSN_OVERLAP;
+        end else if (dir_closed[drain_index]) begin
+          cmd_q.reason <= RSN_CLOSED;
+        end else begin
+          cmd_q.reason <= RSN_OOO_TABLE;
+        end
+        cmd_q.entry <= dir_entry[drain_index];
       end
     end
   end

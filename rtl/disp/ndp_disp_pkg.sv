@@ -91,6 +91,12 @@ package ndp_disp_pkg;
   localparam int OOO_SPAN_W = LEN_W + 1;
   localparam int OOO_POOL_W = $clog2(OOO_POOL_CELLS + 1);
 
+  // Held cells of a cache entry stop one largest frame short of the per-flow
+  // cap, so a gap filler and everything it releases fit under the cap.
+  localparam int FRAME_MAX_CELLS = (FRAME_MAX + CELL_BYTES - 1) / CELL_BYTES;
+  localparam int OOO_ENTRY_CELLS = FLOW_CAP_CELLS - FRAME_MAX_CELLS;
+  localparam int OOO_DIR_CELLS_W = $clog2(OOO_SEGS * FRAME_MAX_CELLS + 1);
+
   // one held segment; span is its length with FIN, at least 1 (a bare RST)
   typedef struct packed {
     logic [31:0]              seq;
