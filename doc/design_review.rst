@@ -362,8 +362,13 @@ are what it could show.
        segment, or a gap filler refused by the per-flow cap because held
        segments fill it, stalls the flow until the hold timeout.
      - major
-     - See the known issues.
-     - ``test_races.CoalescedOverHeldTest``.
+     - An in-order segment frees the held segments it overlaps with
+       ``OVERLAP`` and releases the one that starts at its end. Held cells
+       of a cache entry stop at 220, one largest frame short of the per-flow
+       cap.
+     - ``test_races.CoalescedOverHeldTest`` (fails for reasons in the test,
+       see the known issues); ``a_entry_cap`` and ``a_dir_cells`` in the
+       ndp_disp_ooo checker.
    * - D8
      - A held segment released for re-entry and freed by its timeout in the
        same cycle would re-enter from reused cells and release its pin twice.

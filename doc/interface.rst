@@ -688,6 +688,10 @@ applies drops it:
      - ``OOO_TABLE``
    * - its direction holds 8 segments
      - ``OOO_TABLE``
+   * - the cells held for both directions of its cache entry plus its own
+       would pass 220 (the per-flow cap of 256 less the 36 cells of a largest
+       frame)
+     - ``OOO_TABLE``
    * - the cells of all held segments plus its own would pass the pool cap
        (512 cells, small build 128)
      - ``OOO_POOL``
@@ -697,14 +701,32 @@ releases its pin with no cells. ``OVERLAP`` follows ``CLASS_HOST`` bit 15,
 the other two are always dropped. The overlap rule keeps one version of
 every byte for the receiver: the first one held.
 
+The entry cap keeps a gap filler and every segment it releases under the
+per-flow cap, because held cells join the entry's cell count only as each
+released segment is accepted. A sender with a 9,000-byte MSS (36 cells a
+segment) therefore gets six segments held behind a gap, and the seventh is
+dropped and sent again later in order.
+
 Release
 ~~~~~~~
 
 A job of a direction that moved N (an accepted in-order segment with data or
-FIN, a released one included) releases the head of that direction's list
-when the head's seq is at or before the job's end (seq + len + FIN). One head
-is released per job. The head re-enters ndp_tcp through ndp_flow, by cache
-entry and without a new pin, and is classed again by the TCP classes against
+FIN, a released one included) is compared with that direction's list, using
+the job's end (seq + len + FIN):
+
+* Every held segment whose seq is before the job's end is covered by the
+  job and freed with ``OVERLAP``, which follows ``CLASS_HOST`` bit 15. These
+  are exactly the held segments whose spans overlap the job, since every
+  held segment starts at or after N. They were never forwarded, so the
+  receiver gets one version of those bytes: the in-order one. A sender that
+  coalesces its retransmission of a lost segment with the held segments
+  behind it (review row D7) is served this way.
+* The held segment whose seq equals the job's end, if any, is released.
+
+Covered segments leave one a cycle like freed ones (see Close and timeout),
+ahead of the release, and are counted as ``OVERLAP`` drops. At most one
+segment is released per job. The released segment re-enters ndp_tcp through
+ndp_flow, by cache entry and without a new pin, and is classed again by the TCP classes against
 the context as written by every segment accepted before it:
 
 * In order: accepted like any in-order segment, queued behind the segment
@@ -722,8 +744,10 @@ A released segment that is dropped releases nothing, so the segments behind
 it stay held until a later job of the direction reaches the new head. A job
 only marks its direction for release. Marked heads leave the table one at a
 time, each once the previous released segment has been read back from the
-packet table and taken by ndp_flow, so a second job that reaches a head
-whose release is still waiting releases nothing more.
+packet table and taken by ndp_flow. An in-order job of the direction that
+arrives while a marked head is still in the table covers that head, which is
+then freed with ``OVERLAP``, and the mark moves to the segment at the new
+job's end, or is cleared when there is none.
 
 Close and timeout
 ~~~~~~~~~~~~~~~~~

@@ -82,6 +82,16 @@ Verification gaps
   ``test_retrans.SequenceWrapTest``), of flow-table error responses and of the
   aging sweep (``test_flow_table``) fail in both builds because those parts
   are not built (listed in ``dv/tests/known_failures.txt``).
+* ``test_races.CoalescedOverHeldTest`` (review row D7) still fails, for
+  reasons in the test. Its case (ii) registers S1 to S6 with the scoreboard
+  before S0's resend, so the per-direction order check flags S0 when it
+  leaves first, as it must. In the small build the 128-cell pool holds only
+  three 36-cell segments, so S4 to S7 are dropped with ``OOO_POOL`` as the
+  specification requires, and the test expects S4 to S6 forwarded.
+* The model does not apply the entry cap of held cells (220) and classes
+  covered held segments again instead of freeing them with ``OVERLAP``. The
+  two differ for a covered RST (``RST_INEXACT`` in the model) and a covered
+  bare FIN right after the FIN that covers it (forwarded by the model).
 * The model does not predict the hit and miss counters, and the testbench
   does not compare counter 59 (RSTs), which the RST model is to predict.
 * Random traffic sends its reconnections only once every packet of the old
