@@ -209,7 +209,7 @@ module ndp_disp_ooo_chk
   a_cmd_pin :
   assert property (@(posedge clk) disable iff (!rst_n)
     cmd_valid |-> cmd_data.pinned && !cmd_data.counted && !cmd_data.bypass &&
-    (cmd_data.reason inside {RSN_OOO_TABLE, RSN_OOO_POOL, RSN_OVERLAP, RSN_CLOSED}));
+    (cmd_data.reason inside {RSN_OOO_TABLE, RSN_OOO_POOL, RSN_OVERLAP, RSN_RST_INEXACT, RSN_CLOSED}));
 
   a_reentry_held :
   assert property (@(posedge clk) disable iff (!rst_n)

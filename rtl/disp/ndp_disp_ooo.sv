@@ -173,6 +173,7 @@ module ndp_disp_ooo
   assign new_seg.span = job_span(s2_job.pay_len, s2_job.flags[TCP_FIN]);
   assign new_seg.handle = s2_job.handle;
   assign new_seg.cells = s2_job.cells;
+  assign new_seg.rst = s2_job.flags[TCP_RST];
   assign new_stop = new_seg.seq + 32'(new_seg.span);
   assign new_way = !s2_ways[s2_job.entry[1:0]];
   assign ways_pinned = 3'(s2_ways[0]) + 3'(s2_ways[1]) + 3'(s2_ways[2]) + 3'(s2_ways[3]);
@@ -269,7 +270,7 @@ module ndp_disp_ooo
   logic                  drain;
   logic                  drain_last;
   /* verilator lint_off UNUSEDSIGNAL */
-  held_t                 drain_seg;  // only its handle and cells are needed
+  held_t                 drain_seg;  // only its handle, cells and RST flag are needed
   /* verilator lint_on UNUSEDSIGNAL */
 
   always_comb begin
@@ -471,7 +472,7 @@ module ndp_disp_ooo
         cmd_q.handle <= drain_seg.handle;
         cmd_q.cells  <= drain_seg.cells;
         if (dir_purging[drain_index]) begin
-          cmd_q.reason <= RSN_OVERLAP;
+          cmd_q.reason <= drain_seg.rst ? RSN_RST_INEXACT : RSN_OVERLAP;
         end else if (dir_closed[drain_index]) begin
           cmd_q.reason <= RSN_CLOSED;
         end else begin

@@ -103,6 +103,7 @@ package ndp_disp_pkg;
     logic [OOO_SPAN_W-1:0]    span;
     logic [CELL_W-1:0]        handle;
     logic [FRAME_CELLS_W-1:0] cells;
+    logic                     rst;
   } held_t;
 
   function automatic logic is_pseudo(input logic [DIR_W-1:0] dir_index);
