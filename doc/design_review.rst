@@ -362,8 +362,8 @@ are what it could show.
        segment, or a gap filler refused by the per-flow cap because held
        segments fill it, stalls the flow until the hold timeout.
      - major
-     - An in-order segment frees the held segments it overlaps with
-       ``OVERLAP`` and releases the one that starts at its end. Held cells
+     - An in-order segment frees the held segments it overlaps, with
+       ``OVERLAP`` (``RST_INEXACT`` for an RST), and releases the one that starts at its end. Held cells
        of a cache entry stop at 220, one largest frame short of the per-flow
        cap.
      - ``test_races.CoalescedOverHeldTest`` (fails for reasons in the test,

@@ -715,18 +715,20 @@ FIN, a released one included) is compared with that direction's list, using
 the job's end (seq + len + FIN):
 
 * Every held segment whose seq is before the job's end is covered by the
-  job and freed with ``OVERLAP``, which follows ``CLASS_HOST`` bit 15. These
-  are exactly the held segments whose spans overlap the job, since every
-  held segment starts at or after N. They were never forwarded, so the
-  receiver gets one version of those bytes: the in-order one. A sender that
-  coalesces its retransmission of a lost segment with the held segments
-  behind it (review row D7) is served this way.
+  job and freed with ``OVERLAP``, or ``RST_INEXACT`` for an RST, the reason
+  its class would give it below N. These are exactly the held segments
+  whose spans overlap the job, since every held segment starts at or after
+  N. They were never forwarded, so the receiver gets one version of those
+  bytes: the in-order one. A sender that coalesces its retransmission of a
+  lost segment with the held segments behind it (review row D7) is served
+  this way.
 * The held segment whose seq equals the job's end, if any, is released.
 
 Covered segments leave one a cycle like freed ones (see Close and timeout),
-ahead of the release, and are counted as ``OVERLAP`` drops. At most one
-segment is released per job. The released segment re-enters ndp_tcp through
-ndp_flow, by cache entry and without a new pin, and is classed again by the TCP classes against
+ahead of the release, and are counted as drops of their reason, which
+follows ``CLASS_HOST``. At most one segment is released per job. The
+released segment re-enters ndp_tcp through ndp_flow, by cache entry and
+without a new pin, and is classed again by the TCP classes against
 the context as written by every segment accepted before it:
 
 * In order: accepted like any in-order segment, queued behind the segment
@@ -746,7 +748,7 @@ only marks its direction for release. Marked heads leave the table one at a
 time, each once the previous released segment has been read back from the
 packet table and taken by ndp_flow. An in-order job of the direction that
 arrives while a marked head is still in the table covers that head, which is
-then freed with ``OVERLAP``, and the mark moves to the segment at the new
+then freed as covered, and the mark moves to the segment at the new
 job's end, or is cleared when there is none.
 
 Close and timeout

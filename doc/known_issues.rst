@@ -88,10 +88,11 @@ Verification gaps
   leaves first, as it must. In the small build the 128-cell pool holds only
   three 36-cell segments, so S4 to S7 are dropped with ``OOO_POOL`` as the
   specification requires, and the test expects S4 to S6 forwarded.
-* The model does not apply the entry cap of held cells (220) and classes
-  covered held segments again instead of freeing them with ``OVERLAP``. The
-  two differ for a covered RST (``RST_INEXACT`` in the model) and a covered
-  bare FIN right after the FIN that covers it (forwarded by the model).
+* The model does not apply the entry cap of held cells (220), and it
+  classes covered held segments again instead of freeing them. The two
+  differ only for a held bare FIN covered by an in-order FIN that ends right
+  after it, which the model forwards as a repeated FIN and the block drops
+  with ``OVERLAP``.
 * The model does not predict the hit and miss counters, and the testbench
   does not compare counter 59 (RSTs), which the RST model is to predict.
 * Random traffic sends its reconnections only once every packet of the old
