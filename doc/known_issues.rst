@@ -25,9 +25,12 @@ Open faults
 * A load that ends with an error response during the swap pause leaves the
   rows partly written, and scanning resumes on them until software loads an
   image again (review row D12, ``test_races.SwapRowErrorTest`` fails).
-* A coalesced retransmission that fills a gap and overlaps held segments
-  leaves a frame out of order and strands the held ones until the hold
-  timeout (review row D7, ``test_races.CoalescedOverHeldTest`` fails).
+* ``test_races.CoalescedOverHeldTest`` (review row D7) fails because the
+  test registers the held segments ahead of the resend that fills their gap,
+  so the scoreboard's order check flags the resend leaving first, and in the
+  small build it expects jumbo segments past the 128-cell pool to be held.
+  The design frees held segments that an in-order segment covers and caps a
+  cache entry's held cells at 220. The model has neither rule yet.
 * ``test_flow_table.RecordReadErrorTest`` fails in both builds because the
   test opens a flow of another bucket while the failing record read is in
   flight. That miss reads its bucket before the error response returns, so
