@@ -62,6 +62,17 @@ Verification gaps
 * Line and branch coverage and the formal proofs are not run.
 * Mutants M28 and M23 are waived: each extra loop turn drives an index that
   the array does not have, which simulation and synthesis both discard.
+* Mutant M31 survives every test tried, ``test_mutants.LastBeatWaitTest``
+  included, and is listed in ``dv/mutants/known_survivors.txt`` so that it
+  does not fail ``make mutants``. It loads the frame-done registers of
+  ndp_pbuf_wr also on a last beat that waits. Those registers are read only
+  in the cycle after a last beat is taken, and both versions load them at
+  that take, so we hold it to be equivalent, but it is not proved and both
+  waivers are in use.
+* Mutant rows M20 and M34 left the table because their lines no longer
+  exist (the engines' pause and the dispatcher's pick were rebuilt). M32
+  follows its line into ndp_flow_park, where the split of the MSHR file
+  moved it.
 * ``make ci`` took 39 minutes on 8 cores with other jobs loading the
   machine, far above the ten-minute aim. The large top-level build and the
   36 mutant builds set the time.

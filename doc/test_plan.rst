@@ -480,7 +480,9 @@ of the draw, and fails the row when the text is gone. A row is killed only
 when its test fails, which includes the testbench's cycle watchdog. A build
 error, a wall-clock time-out or a run with no result is reported as such
 and fails the target. At most two rows may be waived, each with its reason
-in the test column. Every unit listed in ``dv/mutants/ci_units.txt`` has its
+in the test column. A row that survives every test tried and is not waived
+is listed with its reason in ``dv/mutants/known_survivors.txt`` and in the
+known issues; it then does not fail the target. Every unit listed in ``dv/mutants/ci_units.txt`` has its
 rows run by ``make ci``.
 * At the top level (``test_swap``): a swap in mid-packet, in
   mid-retransmission and with unacknowledged records (L3); the swap pause

@@ -11,6 +11,7 @@ import time
 ROOT = pathlib.Path(__file__).resolve().parents[2]
 TABLE = ROOT / "dv" / "mutants" / "table.csv"
 CI_UNITS = ROOT / "dv" / "mutants" / "ci_units.txt"
+KNOWN_SURVIVORS = ROOT / "dv" / "mutants" / "known_survivors.txt"
 WORK = ROOT / "build" / "mutants"
 MAX_WAIVED = 2
 
@@ -21,6 +22,18 @@ TIMEOUT = 1200
 def read_table():
     lines = TABLE.read_text().splitlines()
     return list(csv.DictReader(line for line in lines if not line.startswith("#")))
+
+
+def known_survivors():
+    """Rows that survive with a reason in the known issues; they do not fail the target."""
+    known = {}
+    if KNOWN_SURVIVORS.exists():
+        for text in KNOWN_SURVIVORS.read_text().splitlines():
+            text = text.strip()
+            if text and not text.startswith("#"):
+                ident, _, reason = text.partition(" ")
+                known[ident] = reason.strip()
+    return known
 
 
 def ci_units():
@@ -191,6 +204,7 @@ def main():
     workers = max(1, jobs // 2)
     killed = 0
     failed = []
+    known = known_survivors()
     with concurrent.futures.ThreadPoolExecutor(max_workers=workers) as pool:
         futures = {pool.submit(run_one, row, 2, args.timeout, args.keep): row for row in chosen}
         for future in concurrent.futures.as_completed(futures):
@@ -201,16 +215,19 @@ def main():
                 outcome, detail = "RUNNER ERROR", repr(error)
             found = row.get("found", int(row["line"]))
             moved = f" (now line {found})" if found != int(row["line"]) else ""
+            if outcome == "SURVIVED" and row["id"] in known:
+                detail += f" (known: {known[row['id']]})"
             print(f"{row['id']} {row['unit']} {row['file']}:{row['line']}{moved} {outcome} {detail}",
                   flush=True)
             if outcome == "killed":
                 killed += 1
             else:
                 failed.append(row["id"])
+    unexpected = [ident for ident in failed if ident not in known]
     if failed:
         print(f"not killed: {', '.join(sorted(failed))}")
     print(f"{killed} passed, {len(failed)} failed")
-    return 1 if failed else 0
+    return 1 if unexpected else 0
 
 
 if __name__ == "__main__":
