@@ -316,7 +316,7 @@ are what it could show.
      - critical
      - A failed MSHR walks every parked packet out to the table-full outcome
        before it frees.
-     - ``a_error_walk`` in the ndp_flow checker; unit test of a record read
+     - ``a_error_walks`` and ``a_failed_walks`` in the ndp_flow checker; unit test of a record read
        error; ``test_races.FailedMissOrderTest``.
    * - D2
      - A write-back fails and DRAM keeps an older record. If the error state
