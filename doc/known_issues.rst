@@ -69,6 +69,11 @@ Verification gaps
   in the cycle after a last beat is taken, and both versions load them at
   that take, so we hold it to be equivalent, but it is not proved and both
   waivers are in use.
+* Mutant M25 (an MSHR allocation of a new miss turned off in
+  ndp_flow_tags) survives ``test_flow_unit.new_flow_then_hits`` and
+  ``test_flow.HandshakeAlertCloseTest`` since the miss path was
+  restructured. It is listed in ``dv/mutants/known_survivors.txt`` and has
+  not been analysed.
 * Mutant rows M20 and M34 left the table because their lines no longer
   exist (the engines' pause and the dispatcher's pick were rebuilt). M32
   follows its line into ndp_flow_park, where the split of the MSHR file
