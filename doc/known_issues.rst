@@ -28,12 +28,6 @@ Open faults
 * A coalesced retransmission that fills a gap and overlaps held segments
   leaves a frame out of order and strands the held ones until the hold
   timeout (review row D7, ``test_races.CoalescedOverHeldTest`` fails).
-* ``test_flow_table.RecordReadErrorTest`` fails in both builds because the
-  test opens a flow of another bucket while the failing record read is in
-  flight. That miss reads its bucket before the error response returns, so
-  it installs as the specification allows and its handshake is forwarded,
-  while the model applies the error at once. The test should wait for
-  ``STATUS.table_error`` before it opens the late flow.
 * ``test_races.WritebackReorderTest`` (review row D4) fails because the
   evicted flow now takes its record from the write-back buffer and is not a
   victim while its held write is open, so the test's second eviction runs

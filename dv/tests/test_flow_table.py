@@ -81,6 +81,14 @@ class TableTest(NdpTest):
             raise TestFailure("STATUS.table_error still set after a table clear")
         await bench.enable()
 
+    async def wait_table_error(self, limit):
+        bench = self.bench
+        start = bench.cycle
+        while not await bench.read(regs.STATUS) & STATUS_TABLE_ERROR:
+            if bench.cycle - start > limit:
+                raise TestFailure(f"STATUS.table_error not set within {limit} cycles")
+            await self.idle(10)
+
     async def check_table_error(self):
         bench = self.bench
         status = await bench.read(regs.STATUS)
@@ -254,10 +262,14 @@ class RecordReadErrorTest(TableTest):
         self.logger.info(f"written back after {count + 1} flows of its set")
 
         bench.dram.fail_next("read", RECORD_BASE, RECORD_END)
-        model.flow_table_error(responses=1, beats=2)
         refused = talk(victim, [b"tack"])
-        await self.send(talk(elsewhere, [b"cached"]) + refused[:1])
+        await self.send(talk(elsewhere, [b"cached"]))
+        model.flow_table_error(responses=1, beats=2)
+        await self.send(refused[:1])
         self.expect(refused[0], "drop", RSN_TABLE_FULL)
+
+        # a miss that reads its bucket before the error response installs as usual
+        await self.wait_table_error(5000)
         late_open = late.handshake()
         await self.send(refused[1:] + late_open + talk(elsewhere, [b"still cached"]))
         self.expect(late_open[0], "drop", RSN_TABLE_FULL)
