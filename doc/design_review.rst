@@ -348,8 +348,9 @@ are what it could show.
        chosen. It used to fall back to the lowest free way whenever the named
        way was blocked, which evicted one way over and over.
      - Unit test of a merge racing a miss. ``test_races.WritebackReorderTest``
-       fails because its eviction helper runs out of new flows while F is
-       held back (see the known issues).
+       holds the first write-back open while the flow refills and its set
+       takes new flows, and checks that the record is not written again
+       until the first write has its response.
    * - D5
      - The sweep decides to retire a cached way, and a hit or another
        bucket's victim choice takes the entry before the retire lands.

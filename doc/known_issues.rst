@@ -28,10 +28,6 @@ Open faults
 * A coalesced retransmission that fills a gap and overlaps held segments
   leaves a frame out of order and strands the held ones until the hold
   timeout (review row D7, ``test_races.CoalescedOverHeldTest`` fails).
-* ``test_races.WritebackReorderTest`` (review row D4) fails because the
-  evicted flow now takes its record from the write-back buffer and is not a
-  victim while its held write is open, so the test's second eviction runs
-  out of new flows of the set.
 * ``test_races.SweepRetireRaceTest`` (review row D5) fails because its
   window allows two cycles a bucket visit, while a visit holds an MSHR for
   its bucket read (one visit every 6.7 cycles in the small build at the

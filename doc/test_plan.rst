@@ -304,9 +304,11 @@ Top-level tests
      - a cached flow sharing a pseudo-direction with a fail-open flow of
        9,216-byte frames: its extra wait is reported, order checked (D3)
    * - ``test_races.WritebackReorderTest``
-     - a write-back held open in DRAM while the flow refills, advances and is
-       evicted again: no second write or read of the record while the first
-       is open, and the next refill resumes from the newest record (D4)
+     - a write-back held open in DRAM while the flow refills from the
+       write-back buffer, advances and meets six new flows of its set: no
+       second write or read of the record while the first is open, and once
+       it is evicted again the next refill resumes from the newest record
+       (D4)
    * - ``test_races.SweepRetireRaceTest``
      - a data packet of an idle flow, and a SYN of another bucket of its
        set, timed against the aging sweep's read of the idle flow's bucket:

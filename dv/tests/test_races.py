@@ -12,8 +12,8 @@ from model import frames, ndp
 from model.frames import RSN_OOO_TABLE
 from tb import regs
 from tb.dram import Fault
-from tb.env import (BUCKET_BASE, CACHE_SETS, CASES, CELLS, IMAGE_BASE, RECORD_BASE, NdpTest,
-                    TestFailure)
+from tb.env import (BUCKET_BASE, CACHE_SETS, CASES, CELLS, IMAGE_BASE, RECORD_BASE, SMALL,
+                    NdpTest, TestFailure)
 from tb.scoreboard import alert_key
 from tb.traffic import Connection
 
@@ -376,26 +376,29 @@ class UntrackedWaitTest(RaceTest):
 
 @pyuvm.test()
 class WritebackReorderTest(RaceTest):
-    """D4. F's write-back (v1) is held with its response open. F misses, advances to v2 and is
-    evicted again. No second write of F's record may start while the first is open, and no
-    read of it either; the DRAM model commits a second write at once and the held one on its
-    release, as AXI allows for different IDs, so a violation also leaves v1 in DRAM for F's
-    next miss."""
+    """D4. F's write-back (v1) is held with its response open. F misses, takes v1 from the
+    write-back buffer, advances to v2 and new flows of its set then try to evict it again. No
+    second write of F's record may start while the first is open, and no read of it either;
+    the DRAM model commits a second write at once and the held one on its release, as AXI
+    allows for different IDs, so a violation also leaves v1 in DRAM. Once the held write has
+    its response F is evicted again, and its next miss must read v2."""
 
-    bucket_log2 = 12
+    bucket_log2 = 12 if SMALL else 14
+    held_tries = 6
 
     async def body(self):
         bench = self.bench
         write_side = bench.dram.write_if
         read_side = bench.dram.read_if
         self.reads_into_open = []
+        self.writes_while_held = []
 
         def watch_read(ident, address, beats):
             if write_side.is_open(address, 64 * beats):
                 self.reads_into_open.append((bench.cycle, ident, address))
         read_side.observer = watch_read
 
-        flows = set_mates(bench.model, 12, 85, self.bucket_log2)
+        flows = set_mates(bench.model, 4 + 2 * 8 + self.held_tries, 85, self.bucket_log2)
         owner, others = flows[0], flows[1:]
         await self.establish_set(owner, others[:3])
         others = others[3:]
@@ -411,15 +414,33 @@ class WritebackReorderTest(RaceTest):
         try:
             await self.wait_until(lambda: self.egress_cycles(frame), 2000, "F's miss")
         except TestFailure:
+            self.logger.info("F's miss waited for the held write-back")
             first.release()
             await self.wait_until(lambda: self.egress_cycles(frame), 5000, "F after the release")
-        await self.evict(owner, others, require=False)
-        await ClockCycles(cocotb.top.clk, 500)
+
+        # F must not be a victim while v1 is open
+        if not first.done.is_set():
+            low, high = record_range(owner.bucket)
+            previous = write_side.observer
+
+            def watch_write(ident, address, beats):
+                if low <= address < high and not first.done.is_set():
+                    self.writes_while_held.append((bench.cycle, ident, address))
+                if previous is not None:
+                    previous(ident, address, beats)
+            write_side.observer = watch_write
+            seen = await self.evict(owner, others, require=False, limit=self.held_tries)
+            await ClockCycles(cocotb.top.clk, 500)
+            write_side.observer = previous
+            self.logger.info(f"{len(seen)} writes of F's record in {self.held_tries} misses of its "
+                             f"set while v1 was held")
         first.release()
         await self.wait_until(lambda: first.done.is_set(), 5000, "the held write's response")
         await self.drain()
 
-        # F's next miss reads what DRAM kept
+        # v2 written back, then read by F's next miss
+        seen = await self.evict(owner, others)
+        self.logger.info(f"v2 written back at cycle {seen[0]}")
         await self.send([(owner.data(0, b"version three attack"), 0), (owner.ack(1), 1)])
 
     async def check(self):
@@ -427,6 +448,9 @@ class WritebackReorderTest(RaceTest):
         for cycle, ident, address in self.bench.dram.write_if.overlaps:
             scoreboard.error(f"cycle {cycle}: write ID {ident:#x} to {address:#x} while an earlier "
                              f"write of those bytes was open")
+        for cycle, ident, address in self.writes_while_held:
+            scoreboard.error(f"cycle {cycle}: write ID {ident:#x} of F's record at {address:#x} "
+                             f"while its held write-back was open")
         for cycle, ident, address in self.reads_into_open:
             scoreboard.error(f"cycle {cycle}: read ID {ident:#x} of {address:#x} while a write of "
                              f"those bytes was open")
