@@ -359,8 +359,7 @@ are what it could show.
        which checks the pin and the key in the cycle it acts. The interval
        now counts from the cycle a visit took its MSHR.
      - ``a_swept_unpinned`` in the ndp_flow checker; unit test of a pinned
-       way. ``test_races.SweepRetireRaceTest`` fails because its window
-       allows two cycles a visit (see the known issues).
+       way; ``test_races.SweepRetireRaceTest``.
    * - D6
      - With one sweep pass of exactly 2^16 ticks, a dead flow is seen at the
        same idle time on every visit and never retired.

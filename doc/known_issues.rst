@@ -28,11 +28,6 @@ Open faults
 * A coalesced retransmission that fills a gap and overlaps held segments
   leaves a frame out of order and strands the held ones until the hold
   timeout (review row D7, ``test_races.CoalescedOverHeldTest`` fails).
-* ``test_races.SweepRetireRaceTest`` (review row D5) fails because its
-  window allows two cycles a bucket visit, while a visit holds an MSHR for
-  its bucket read (one visit every 6.7 cycles in the small build at the
-  bench's read latency), and in the large build it finds no newcomer flow
-  for the set. The race itself is not shown at the top level yet.
 * No test checks that every pin count returns to zero when the block is
   idle.
 * While a bucket is full and fails open, a cached flow whose bucket shares

@@ -12,7 +12,7 @@ from model import frames, ndp
 from model.frames import RSN_OOO_TABLE
 from tb import regs
 from tb.dram import Fault
-from tb.env import (BUCKET_BASE, CACHE_SETS, CASES, CELLS, IMAGE_BASE, RECORD_BASE, SMALL,
+from tb.env import (BUCKET_BASE, CACHE_SETS, CASES, CELLS, IMAGE_BASE, MSHRS, RECORD_BASE, SMALL,
                     NdpTest, TestFailure)
 from tb.scoreboard import alert_key
 from tb.traffic import Connection
@@ -470,7 +470,7 @@ class SweepRetireRaceTest(RaceTest):
     idleness) is not yet in the specification. The model has no aging sweep, so G's restart
     alerts are optional and the restart and retire counters are not compared."""
 
-    bucket_log2 = 12
+    bucket_log2 = 11 if SMALL else 13     # eight buckets a cache set
     watchdog_cycles = 300000
     skipped_counters = (ndp.CNT_RESTART, 58)
     idle_ticks = 600
@@ -519,8 +519,12 @@ class SweepRetireRaceTest(RaceTest):
                 await self.send([(flow.ack(0), 0) for flow in busy])
                 await ClockCycles(cocotb.top.clk, 200)
         keeper = cocotb.start_soon(keep_busy())
-        await bench.write(regs.SWEEP_INTERVAL, 1)
-        round_cycles = 2 << self.bucket_log2
+        # A visit holds an MSHR for its bucket read, so the sweep starts at most MSHRS visits
+        # per MSHR hold. Three read latencies bound the hold.
+        interval = 1
+        await bench.write(regs.SWEEP_INTERVAL, interval)
+        visit_cycles = max(interval, 3 * bench.dram.read_if.latency / MSHRS)
+        round_cycles = int(visit_cycles * (1 << self.bucket_log2))
 
         for index, delay in enumerate(self.delays * 2):
             # G becomes the set's idle LRU way, then the sweep's read of its bucket starts the race
@@ -543,6 +547,9 @@ class SweepRetireRaceTest(RaceTest):
             last_target[0] = bench.cycle
         keeper.cancel()
         await bench.write(regs.SWEEP_INTERVAL, 0)
+        gaps = [later - earlier for earlier, later in zip(self.sweep_reads, self.sweep_reads[1:])]
+        self.logger.info(f"sweep reads of G's bucket {gaps} cycles apart, round allowed "
+                         f"{round_cycles} cycles")
 
 
 # D7: AN IN-ORDER SEGMENT OVER HELD SEGMENTS
