@@ -31,21 +31,6 @@ Open faults
   small build it expects jumbo segments past the 128-cell pool to be held.
   The design frees held segments that an in-order segment covers and caps a
   cache entry's held cells at 220. The model has neither rule yet.
-* ``test_flow_table.RecordReadErrorTest`` fails in both builds because the
-  test opens a flow of another bucket while the failing record read is in
-  flight. That miss reads its bucket before the error response returns, so
-  it installs as the specification allows and its handshake is forwarded,
-  while the model applies the error at once. The test should wait for
-  ``STATUS.table_error`` before it opens the late flow.
-* ``test_races.WritebackReorderTest`` (review row D4) fails because the
-  evicted flow now takes its record from the write-back buffer and is not a
-  victim while its held write is open, so the test's second eviction runs
-  out of new flows of the set.
-* ``test_races.SweepRetireRaceTest`` (review row D5) fails because its
-  window allows two cycles a bucket visit, while a visit holds an MSHR for
-  its bucket read (one visit every 6.7 cycles in the small build at the
-  bench's read latency), and in the large build it finds no newcomer flow
-  for the set. The race itself is not shown at the top level yet.
 * No test checks that every pin count returns to zero when the block is
   idle.
 * While a bucket is full and fails open, a cached flow whose bucket shares
