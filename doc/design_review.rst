@@ -294,11 +294,11 @@ write-back merge, the aging sweep, the order from untracked to tracked, RST
 generation and the table swap under traffic were reviewed by a reviewer who
 had only the requirements, the plan and a note of the changes. The note was
 written while the RTL was being written, so the review ran alongside it, not
-ahead of it. The reviewer found that the change of a table error during a
-clear, a held RST of a flow reset by a rule, two reset verdicts from the two
-directions of one flow, the sweep against a held segment or a miss of its
-bucket, and the swap's pause budget at 30% random SYNs hold. Rows D1 to D12
-are what it could show.
+ahead of it. The reviewer found that a held RST of a flow reset by a rule,
+two reset verdicts from the two directions of one flow, the sweep against a
+held segment or a miss of its bucket, the untracked order rule for the other
+direction of a flow, and the swap's pause budget at 30% random SYNs hold.
+Rows D1 to D12 are what it could show.
 
 .. list-table::
    :header-rows: 1
