@@ -59,8 +59,9 @@ Verification gaps
   ``test_flow.HandshakeAlertCloseTest`` since the miss path was
   restructured. It is listed in ``dv/mutants/known_survivors.txt`` and has
   not been analysed.
-* Mutant rows M20 and M34 left the table because their lines no longer
-  exist (the engines' pause and the dispatcher's pick were rebuilt). M32
+* Mutant rows M14, M20 and M34 left the table because their lines no
+  longer exist (the segment-end update, the engines' pause and the
+  dispatcher's pick were rebuilt). M32
   follows its line into ndp_flow_park, where the split of the MSHR file
   moved it.
 * ``make ci`` took 39 minutes on 8 cores with other jobs loading the
