@@ -421,3 +421,115 @@ Rows D1 to D12 are what it could show.
        ``STATUS.image_valid`` clear, and software must load again. Listed in
        the known issues.
      - ``test_races.SwapRowErrorTest``.
+
+Review of the order rule for filled entries and of the swap error
+-----------------------------------------------------------------
+
+Two changes were reviewed before their RTL, by reviewers who had only the
+requirements, the specification and a note of each change: a tracked job
+waits behind untracked jobs only while its cache entry is freshly filled
+(row D3), and an error response during the swap pause no longer resumes the
+engines on half-new rows (row D12). The note went through three versions.
+Rows D13 to D18 come from the review of the first and rows D19 to D24 from
+the review of the second. The reviewers found that a table error while a
+flow is cached, full MSHRs or a full park store, an eviction racing an
+untracked miss, the two directions of a flow, a SYN takeover, a table clear
+and a reconnection on a closed entry hold under the new order rule.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 40 8 30 17
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - D13
+     - An RST picks up a flow whose untracked segment is still queued and is
+       dropped as ``RST_INEXACT``. A ticket taken by the filling job is never
+       taken, and the flow's next segment overtakes its own untracked one.
+     - major
+     - The install itself marks the entry fresh, whether or not its packet
+       becomes a job.
+     - ``test_fresh_order``
+   * - D14
+     - A ticket stored at the fill for the other direction outlives the
+       counters' window while the peer's first segment is a round trip away,
+       so that job waits for another half window of untracked verdicts, or
+       forever once untracked traffic stops.
+     - critical
+     - A ticket is taken at a job's arrival, as before, only while its entry
+       is fresh, and lives only while its job waits.
+     - ``test_fresh_order``
+   * - D15
+     - A pause held after repeated row errors stalls the whole block, bypass
+       and host frames included, and software can no longer drain it.
+     - major
+     - No held pause and no retry. An error during the pause sets the scan
+       halted state described in the specification.
+     - Planned with row D12.
+   * - D16
+     - A second load that fails at its header resumes the engines on the
+       rows the first failed load left.
+     - major
+     - Scan halted is sticky and only a load that wrote every row clears it.
+     - Planned with row D12.
+   * - D17
+     - ``STATUS.load_busy`` falls while bursts of the failed load are still
+       outstanding, and a load started at once takes their beats.
+     - minor
+     - ``load_busy`` falls after the outstanding beats are discarded.
+     - Planned with row D12.
+   * - D18
+     - Retrying a late burst costs about 104 cycles, so two retries exceed
+       the 4,300-cycle pause.
+     - minor
+     - No retry. The pause budget applies to loads without an error
+       response.
+     - Planned with row D12.
+   * - D19
+     - Segments accepted by the TCP stage while scanning is halted and then
+       dropped leave stale record CRCs and a moved sequence, so their
+       retransmissions after recovery fail as ``OVERLAP`` and the flow sticks
+       until its idle timeout.
+     - critical
+     - While scan is halted a data job is decided as if a reset rule had
+       matched at its first byte, so the flow is reset at both ends and
+       keeps no state from unscanned segments.
+     - Planned with row D12.
+   * - D20
+     - The interrupt of a failed load comes while ``load_busy`` is still set,
+       so a handler that reloads at once is ignored and the block stays
+       halted.
+     - major
+     - ``load_error`` and its interrupt are set in the cycle ``load_busy``
+       falls.
+     - Planned with row D12.
+   * - D21
+     - A flow's entry is evicted to the write-back buffer and merged back
+       while its untracked packet is queued. A merge that is not counted as a
+       fill lets the flow's next packet overtake it.
+     - major
+     - Every install of an entry, a merge included, marks it fresh.
+     - ``test_fresh_order``
+   * - D22
+     - Reset clears scan halted while the tables hold no image, so traffic
+       before the first load is scanned on RAM that was never written.
+     - major
+     - Reset sets scan halted.
+     - Planned with row D12.
+   * - D23
+     - The new reason code's number, counters and ``CLASS_HOST`` width were
+       not given.
+     - minor
+     - ``NO_IMAGE`` is reason 23, always dropped, with drop counter 31.
+     - Planned with row D12.
+   * - D24
+     - Open orderings: when scan halted rises against the pause, which of
+       ``BLOCKED``, ``RESET_FLOW`` and ``NO_IMAGE`` wins, and whether a later
+       load's pause stops the engines.
+     - minor
+     - Scan halted rises at the edge the pause falls, ``BLOCKED`` and
+       ``RESET_FLOW`` come first, and every pause stops the engines.
+     - Planned with row D12.
