@@ -30,12 +30,17 @@ rtl/pbuf/ndp_pbuf_wr.sv
 rtl/flow/ndp_flow.sv
 rtl/flow/ndp_flow_arrays.sv
 rtl/flow/ndp_flow_hash.sv
+rtl/flow/ndp_flow_issue.sv
 rtl/flow/ndp_flow_mshr.sv
+rtl/flow/ndp_flow_mshr_entry.sv
 rtl/flow/ndp_flow_park.sv
+rtl/flow/ndp_flow_read.sv
 rtl/flow/ndp_flow_resolve.sv
 rtl/flow/ndp_flow_store.sv
 rtl/flow/ndp_flow_sweep.sv
 rtl/flow/ndp_flow_tags.sv
+rtl/flow/ndp_flow_update.sv
+rtl/flow/ndp_flow_victim.sv
 rtl/flow/ndp_flow_wb.sv
 rtl/tcp/ndp_tcp.sv
 rtl/tcp/ndp_tcp_rules.sv

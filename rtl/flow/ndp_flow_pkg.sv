@@ -140,6 +140,33 @@ package ndp_flow_pkg;
     logic [SET_W-1:0]    pin_evt_set;
   } tags_out_t;
 
+  // NEW LOOKUP WINDOW
+  localparam int NEW_DEPTH = 4;
+  localparam int NEW_PTR_W = 3;
+
+  // fields of a TCP write that the set pipeline keeps
+  typedef struct packed {
+    flow_state_e              state;
+    logic                     state_en;
+    logic [FRAME_CELLS_W-1:0] cells_add;
+    logic                     unpin;
+  } tcp_count_t;
+
+  // OPERATION IN A SET PIPELINE STAGE
+  typedef struct packed {
+    op_e                  op;
+    logic [NEW_PTR_W-1:0] ptr;
+    desc_t                desc;
+    logic [BUCKET_W-1:0]  bucket;
+    logic [SET_W-1:0]     set;
+    logic [1:0]           way;
+    replay_t              replay;
+    install_t             install;
+    tcp_count_t           tcp;
+    pin_rel_t             pin;
+    logic                 dir;
+  } op_t;
+
   // RECORD STORE COMMAND
   typedef struct packed {
     logic                  fill;

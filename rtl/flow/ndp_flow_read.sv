@@ -1,0 +1,173 @@
+// DRAM read channel of the MSHR file: address, response decode, filled records.
+module ndp_flow_read
+  import ndp_pkg::*;
+  import ndp_flow_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    // READ REQUESTS
+    input  logic [     MSHRS-1:0] ar_req,
+    output logic                  ar_load,
+    output logic [    MSHR_W-1:0] ar_idx,
+    input  logic [AXI_ADDR_W-1:0] ar_addr,  // of the MSHR at ar_idx
+
+    // MSHRS WAITING FOR DATA
+    input logic [     MSHRS-1:0] reading_bucket,
+    input logic [     MSHRS-1:0] reading_record,
+    input logic [REST_KEY_W-1:0] key_rest       [MSHRS],
+
+    // BUCKET COPY
+    output logic                copy_we,
+    output logic                copy_beat,
+    output logic [MSHR_W-1:0]   copy_idx,
+    output logic [DATA_W-1:0]   copy_wdata,
+
+    // DECODED LAST BEAT
+    output logic              done_valid,
+    output logic [MSHR_W-1:0] done_idx,
+    output logic              done_error,
+    output logic              done_match,   // the record holds the looked-up key
+    output logic              read_error,
+
+    // FILLED RECORDS
+    input  logic                rec_re,
+    input  logic [  MSHR_W-1:0] rec_ridx,
+    output logic [RECORD_W-1:0] rec_rdata,
+
+    // DRAM READS
+    output logic                  arvalid,
+    input  logic                  arready,
+    output logic [  AXI_ID_W-1:0] arid,
+    output logic [AXI_ADDR_W-1:0] araddr,
+    output logic [           7:0] arlen,
+    output logic [           2:0] arsize,
+    output logic [           1:0] arburst,
+    input  logic                  rvalid,
+    input  logic [  AXI_ID_W-1:0] rid,
+    input  logic [    DATA_W-1:0] rdata,
+    input  logic                  rerror,   // SLVERR or DECERR
+    input  logic                  rlast,
+    output logic                  rready
+);
+
+  localparam int REST_LSB = $bits(scan_ctx_t) + $bits(tcp_ctx_t);
+
+  logic [     MSHRS-1:0] ar_gnt;
+  logic                  resp_valid_q;
+  logic [    MSHR_W-1:0] resp_idx_q;
+  logic                  resp_last_q;
+  logic                  resp_error_q;
+  logic [    DATA_W-1:0] resp_data_q;
+  logic                  resp_record;
+  logic                  resp_burst_error;
+  logic                  resp_rest_match;
+  logic                  rerr_q           [MSHRS];
+
+  // READ ADDRESS
+  ndp_rr_arb #(
+      .N(MSHRS)
+  ) u_ar_arb (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .req    (ar_req),
+      .advance(ar_load),
+      .grant  (ar_gnt)
+  );
+
+  assign ar_idx  = MSHR_W'(onehot_index(64'(ar_gnt)));
+  assign ar_load = |ar_req && (!arvalid || arready);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      arvalid <= 1'b0;
+    end else if (!arvalid || arready) begin
+      arvalid <= |ar_req;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (ar_load) begin
+      arid   <= {1'b0, (AXI_ID_W - 1)'(ar_idx)};
+      araddr <= ar_addr;
+    end
+  end
+
+  assign arlen   = 8'd1;
+  assign arsize  = 3'd6;
+  assign arburst = 2'b01;
+
+  // READ RESPONSE
+  // Read IDs carry the MSHR index in their low bits, and the rest is fixed.
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [AXI_ID_W-1:0] unused_rid;
+  /* verilator lint_on UNUSEDSIGNAL */
+  assign unused_rid = rid;
+
+  // The response is registered, then decoded against the state of the
+  // registered MSHR index, and only the decoded last beat updates the MSHR.
+  // Bursts are two beats, so rlast tells the beat.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      resp_valid_q <= 1'b0;
+      done_valid   <= 1'b0;
+    end else begin
+      resp_valid_q <= rvalid && rready;
+      done_valid   <= resp_valid_q && resp_last_q;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    resp_idx_q   <= rid[MSHR_W-1:0];
+    resp_last_q  <= rlast;
+    resp_error_q <= rerror;
+    resp_data_q  <= rdata;
+    done_idx     <= resp_idx_q;
+    done_error   <= resp_burst_error;
+    done_match   <= resp_rest_match;
+    if (resp_valid_q && !resp_last_q) begin
+      rerr_q[resp_idx_q] <= resp_error_q;
+    end
+  end
+
+  assign copy_we          = resp_valid_q && reading_bucket[resp_idx_q];
+  assign copy_beat        = resp_last_q;
+  assign copy_idx         = resp_idx_q;
+  assign copy_wdata       = resp_data_q;
+  assign resp_record      = resp_valid_q && reading_record[resp_idx_q];
+  assign resp_burst_error = resp_error_q || rerr_q[resp_idx_q];
+  assign resp_rest_match  = resp_data_q[REST_LSB-DATA_W+:REST_KEY_W] == key_rest[resp_idx_q];
+  assign read_error       = done_valid && done_error;
+
+  always_ff @(posedge clk) begin
+    rready <= rst_n;
+  end
+
+  // FILLED RECORDS
+  ndp_ram_1r1w #(
+      .WIDTH(DATA_W),
+      .DEPTH(MSHRS)
+  ) u_rec0_ram (
+      .clk  (clk),
+      .we   (resp_record && !resp_last_q),
+      .waddr(resp_idx_q),
+      .wdata(resp_data_q),
+      .re   (rec_re),
+      .raddr(rec_ridx),
+      .rdata(rec_rdata[DATA_W-1:0])
+  );
+
+  ndp_ram_1r1w #(
+      .WIDTH(DATA_W),
+      .DEPTH(MSHRS)
+  ) u_rec1_ram (
+      .clk  (clk),
+      .we   (resp_record && resp_last_q),
+      .waddr(resp_idx_q),
+      .wdata(resp_data_q),
+      .re   (rec_re),
+      .raddr(rec_ridx),
+      .rdata(rec_rdata[RECORD_W-1:DATA_W])
+  );
+
+endmodule
