@@ -48,6 +48,8 @@ def ci_units():
 def model_of(test):
     """The model a test column runs on: None for the top level, else the unit name."""
     scope, _, rest = test.partition(":")
+    if scope == "eqy":
+        return None
     if scope == "unit":
         return rest.partition(":")[0]
     if scope == "top":
@@ -123,6 +125,31 @@ def run_one(row, jobs, timeout, keep=False):
             shutil.rmtree(copy / "build" / folder, ignore_errors=True)
 
 
+def prove_equivalent(row, timeout):
+    """eqy:SCRIPT proves the mutant equal to the design; the script reads gold/, gate/ and formal/."""
+    work = WORK / row["id"]
+    if work.exists():
+        shutil.rmtree(work)
+    for side in ("gold", "gate"):
+        shutil.copytree(ROOT / "rtl", work / side / "rtl")
+    shutil.copytree(ROOT / "dv" / "formal", work / "formal")
+    problem = apply(row, work / "gate")
+    if problem:
+        return "LINE GONE", problem
+    begin = time.monotonic()
+    try:
+        result = subprocess.run(["eqy", "-f", "-d", "eqy", "formal/" + pathlib.Path(row["test"][4:]).name],
+                                cwd=work, capture_output=True, text=True, timeout=timeout)
+        output, code = result.stdout + result.stderr, result.returncode
+    except (subprocess.TimeoutExpired, OSError) as error:
+        output, code = repr(error), None
+    (work / "eqy.log").write_text(output)
+    spent = f"{time.monotonic() - begin:.0f} s"
+    if code == 0 and "DONE (PASS" in output:
+        return "proved", f"equivalent by {row['test'][4:]} ({spent})"
+    return "NOT PROVED", f"the equivalence check did not pass, see {work.name}/eqy.log"
+
+
 def run_test(row, copy, jobs, timeout):
     begin = time.monotonic()
     try:
@@ -188,6 +215,20 @@ def main():
                   f"({row['test'][7:].strip()})")
     chosen = [row for row in chosen if row not in waived]
 
+    # EQUIVALENCE PROOFS
+    # A row whose test column is eqy:SCRIPT counts only when the check passes.
+    proofs = [row for row in chosen if row["test"].startswith("eqy:")]
+    chosen = [row for row in chosen if row not in proofs]
+    outcomes = []
+    for row in proofs:
+        outcome, detail = prove_equivalent(row, args.timeout)
+        print(f"{row['id']} {row['unit']} {row['file']}:{row['line']} {outcome} {detail}", flush=True)
+        outcomes.append((row["id"], outcome == "proved"))
+    if not chosen:
+        failed = [ident for ident, passed in outcomes if not passed]
+        print(f"{len(outcomes) - len(failed)} passed, {len(failed)} failed")
+        return 1 if failed else 0
+
     # UNMUTATED MODELS
     copy_tree(WORK / "base")
     units = sorted({model_of(row["test"]) or "" for row in chosen})
@@ -202,8 +243,8 @@ def main():
 
     # each mutant compiles what its fault changed with two jobs, then runs one simulator
     workers = max(1, jobs // 2)
-    killed = 0
-    failed = []
+    killed = sum(1 for _, passed in outcomes if passed)
+    failed = [ident for ident, passed in outcomes if not passed]
     known = known_survivors()
     with concurrent.futures.ThreadPoolExecutor(max_workers=workers) as pool:
         futures = {pool.submit(run_one, row, 2, args.timeout, args.keep): row for row in chosen}
