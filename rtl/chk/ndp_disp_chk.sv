@@ -15,7 +15,7 @@ module ndp_disp_chk
     input logic job_valid,
     input logic job_ready,
     /* verilator lint_off UNUSEDSIGNAL */
-    input job_t job_data,  // only the direction, bucket and handle are read
+    input job_t job_data,  // only the direction, bucket, handle and hold flag are read
     /* verilator lint_on UNUSEDSIGNAL */
     input logic ready_push,
     input logic ready_in_ready,
@@ -188,6 +188,87 @@ module ndp_disp_chk
     assert property (@(posedge clk) disable iff (!rst_n)
       cmd_take[e] && !engine_cmd.job.pseudo && ticketed[engine_cmd.job.handle] |->
       untracked_decided[cmd_bucket] >= ticket[engine_cmd.job.handle]);
+  end
+
+  // ENGINE HOLDS
+  // An engine holds a direction from the command that starts its period to
+  // its release, and no other engine may start that direction meanwhile.
+  logic [ENGINES-1:0]            holding;
+  logic [ENGINES-1:0][DIR_W-1:0] held_dir;
+  logic [ENGINES-1:0][DIR_W-1:0] cmd_dir;
+  logic [ENGINES-1:0]            start_clear;
+
+  always_comb begin
+    for (int e = 0; e < ENGINES; e++) begin
+      cmd_dir[e] = job_dir_index(cmd[e].job.pseudo, cmd[e].job.entry, cmd[e].job.dir);
+      start_clear[e] = !holding[e];
+      for (int other = 0; other < ENGINES; other++) begin
+        if (other != e) begin
+          start_clear[e] &= !(holding[other] && held_dir[other] == cmd_dir[e]);
+          start_clear[e] &= !(cmd_valid[other] && cmd[other].start && cmd_dir[other] == cmd_dir[e]);
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      holding <= '0;
+    end else begin
+      for (int e = 0; e < ENGINES; e++) begin
+        if (release_dir[e]) begin
+          holding[e] <= 1'b0;
+        end
+        if (cmd_take[e] && cmd[e].start) begin
+          holding[e]  <= 1'b1;
+          held_dir[e] <= cmd_dir[e];
+        end
+      end
+    end
+  end
+
+  // ARRIVAL ORDER
+  // The jobs of every direction reach the engines in the order the
+  // dispatcher took them. Held jobs go to the out-of-order table instead.
+  /* verilator lint_off BLKSEQ */
+  logic [CELL_W-1:0] arrived[DIRS][$];
+  logic [ENGINES-1:0] order_ok;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      for (int d = 0; d < DIRS; d++) begin
+        arrived[d].delete();
+      end
+    end else begin
+      if (job_take && !job_data.hold) begin
+        arrived[job_dir].push_back(job_data.handle);
+      end
+      for (int e = 0; e < ENGINES; e++) begin
+        if (cmd_take[e] && arrived[cmd_dir[e]].size() != 0) begin
+          void'(arrived[cmd_dir[e]].pop_front());
+        end
+      end
+    end
+  end
+  /* verilator lint_on BLKSEQ */
+
+  always_comb begin
+    for (int e = 0; e < ENGINES; e++) begin
+      order_ok[e] = (arrived[cmd_dir[e]].size() != 0) && (arrived[cmd_dir[e]][0] == cmd[e].job.handle);
+    end
+  end
+
+  for (genvar e = 0; e < ENGINES; e++) begin : g_hold_rules
+    a_start_owner :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      cmd_valid[e] && cmd[e].start |-> start_clear[e]);
+
+    a_period_owner :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      cmd_valid[e] && !cmd[e].start |-> holding[e] && (held_dir[e] == cmd_dir[e]));
+
+    a_arrival_order :
+    assert property (@(posedge clk) disable iff (!rst_n) cmd_take[e] |-> order_ok[e]);
   end
 
   // QUEUE STATE AND FIFOS

@@ -14,6 +14,12 @@ module ndp_pbuf_chk
     input logic [FRAME_CELLS_W-1:0] splice_cells,
     input logic [         CELL_W:0] free_cells,
 
+    // ALLOCATOR
+    input logic              pop,
+    input logic [CELL_W-1:0] pop_cell,
+    input logic [  CELL_W:0] list_count,
+    input logic [       2:0] queue_count,
+
     // FRAME DONE
     input logic                     done,
     input logic [       CELL_W-1:0] done_handle,
@@ -95,6 +101,26 @@ module ndp_pbuf_chk
 
   /* verilator lint_on BLKSEQ */
 
+  // PREFETCH QUEUE SHADOW
+  // Cells popped from the free list stay free until the writer takes them.
+  logic [CELLS-1:0] queued_map;
+  logic [CELLS-1:0] listed_map;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      queued_map <= '0;
+    end else begin
+      if (pop) begin
+        queued_map[pop_cell] <= 1'b1;
+      end
+      if (cell_take) begin
+        queued_map[new_cell] <= 1'b0;
+      end
+    end
+  end
+
+  assign listed_map = free_map & ~queued_map;
+
   // CELL OWNERSHIP
   a_take_free :
   assert property (@(posedge clk) disable iff (!rst_n) cell_take |-> free_map[new_cell]);
@@ -108,7 +134,18 @@ module ndp_pbuf_chk
     (req_take[1] |-> !free_map[req_cell[1]]) and
     (req_take[2] |-> !free_map[req_cell[2]]));
 
+  a_pop_listed :
+  assert property (@(posedge clk) disable iff (!rst_n) pop |-> listed_map[pop_cell]);
+
+  a_take_queued :
+  assert property (@(posedge clk) disable iff (!rst_n) cell_take |-> queued_map[new_cell]);
+
   // CELL COUNT
+  a_list_count :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (list_count == (CELL_W + 1)'($countones(listed_map))) &&
+    ((CELL_W + 1)'(queue_count) == (CELL_W + 1)'($countones(queued_map))));
+
   a_free_conserved :
   assert property (@(posedge clk) disable iff (!rst_n) free_cells == free_total);
 
@@ -144,6 +181,10 @@ bind ndp_pbuf ndp_pbuf_chk u_pbuf_chk (
     .splice_last (splice_last),
     .splice_cells(splice_cells),
     .free_cells  (free_cells),
+    .pop         (u_alloc.pop),
+    .pop_cell    (u_alloc.head),
+    .list_count  (u_alloc.list_count),
+    .queue_count (u_alloc.queue_count),
     .done        (wr.done),
     .done_handle (wr.done_handle),
     .done_cells  (wr.done_cells),
