@@ -18,3 +18,13 @@ SYNTH_TOOL ?= gatesyn
 # synth_run(top, sdc, output folder, file lists)
 synth_run = $(SYNTH_TOOL) tools/synth.tcl build $(1) $(3) $(2) $(4) > $(3)/synth.log 2>&1 && \
   $(PYTHON) tools/synth_units.py $(3)/synth.log > $(3)/units.txt
+
+# SIMULATOR CHECK RUN
+# One top-level test on Poppy with every bound checker, outside CI. Poppy
+# exits 0 when a cocotb test fails, so the script reads the results file and
+# the simulator's own status (an assertion failure exits 1).
+SIM_CHECK_BUILD ?= small
+SIM_CHECK_TEST  ?= test_flow.HandshakeAlertCloseTest
+
+sim-check:
+	bash tools/sim_check.sh $(SIM_CHECK_BUILD) $(SIM_CHECK_TEST) $(BUILD_DIR)/sim-check
