@@ -10,7 +10,7 @@ SHELL     := /bin/bash
 
 include tools/tools.mk
 
-.PHONY: all ci ci-targets lint test elab synth model mutants clean
+.PHONY: all ci ci-targets lint test elab synth model mutants formal formal-report formal-proofs clean
 
 all: ci
 
@@ -27,7 +27,7 @@ ci:
 	$(MAKE) --no-print-directory -k -O -j$(JOBS) ci-targets; status=$$?; \
 	echo "---- ci summary ($(JOBS) cores)"; \
 	passed=0; failed=0; \
-	for target in lint test elab mutants; do \
+	for target in lint test elab mutants formal; do \
 	  if [ -f $(BUILD_DIR)/ci/$$target ]; then cat $(BUILD_DIR)/ci/$$target; \
 	  else echo "$$target: did not finish"; status=1; fi; \
 	  counts=$$(grep -E '^[0-9]+ passed, [0-9]+ failed' $(BUILD_DIR)/ci/$$target.log 2>/dev/null | tail -1); \
@@ -42,7 +42,7 @@ ci:
 	echo "$$passed passed, $$failed failed"; \
 	exit $$status
 
-ci-targets: lint test elab mutants
+ci-targets: lint test elab mutants formal
 
 # timed(name, command): runs the command with its lines marked by the name,
 # records its status and wall time
@@ -80,6 +80,47 @@ elab-%:
 # MUTANTS
 mutants:
 	+@$(call timed,mutants,$(PYTHON) dv/mutants/run_mutants.py)
+
+# FORMAL PROOFS
+# Every dv/formal/*.sby runs at once under the jobserver (a bare make formal
+# takes JOBS slots), each under a wall-time limit. A proof passes only when
+# its solver ends with PASS. Each proof's line gives its kind and depth,
+# read from its own file, and its wall time.
+FORMAL_PROOFS := $(basename $(notdir $(wildcard dv/formal/*.sby)))
+FORMAL_LIMIT  ?= 600
+
+formal_kind = awk '/^mode /{mode=$$2} /^depth /{depth=$$2} /^abc pdr/{pdr=1} \
+  END {if (depth == "") depth = 20; \
+       if (mode == "bmc") print "bounded to depth " depth; \
+       else if (pdr) print "unbounded by PDR"; \
+       else print "unbounded by k-induction, depth " depth}' $(1)
+
+formal:
+	+@$(call timed,formal,$(MAKE) --no-print-directory formal-report)
+
+formal-report:
+	+@$(MAKE) --no-print-directory -k $(if $(findstring jobserver,$(MAKEFLAGS)),,-j$(JOBS)) \
+	  formal-proofs; status=$$?; \
+	passed=$$(cat $(BUILD_DIR)/formal/*.line 2>/dev/null | grep -c ': PASS'); \
+	echo "---- formal proofs"; cat $(BUILD_DIR)/formal/*.line 2>/dev/null; \
+	echo "$$passed passed, $$(( $(words $(FORMAL_PROOFS)) - passed )) failed"; \
+	[ $$status -eq 0 ] && [ $$passed -eq $(words $(FORMAL_PROOFS)) ] && [ $$passed -gt 0 ]
+
+formal-proofs:
+	@rm -rf $(BUILD_DIR)/formal
+	@mkdir -p $(BUILD_DIR)/formal
+	+@$(MAKE) --no-print-directory -k $(addprefix formal-run-,$(FORMAL_PROOFS))
+
+formal-run-%:
+	@start=$$(date +%s); \
+	(cd dv/formal && timeout $(FORMAL_LIMIT) sby -f -d ../../$(BUILD_DIR)/formal/$* $*.sby) \
+	  > $(BUILD_DIR)/formal/$*.log 2>&1; status=$$?; \
+	if [ $$status -eq 0 ] && grep -q 'DONE (PASS' $(BUILD_DIR)/formal/$*.log; then result=PASS; \
+	elif [ $$status -eq 124 ]; then result="FAIL (time-out after $(FORMAL_LIMIT) s)"; status=1; \
+	else result="FAIL ($$(grep -o 'DONE ([A-Z]*' $(BUILD_DIR)/formal/$*.log | tail -1 | cut -c7-))"; status=1; fi; \
+	echo "$*: $$result, $$($(call formal_kind,dv/formal/$*.sby)), $$(( $$(date +%s) - start )) s" \
+	  | tee $(BUILD_DIR)/formal/$*.line; \
+	exit $$status
 
 # SYNTHESIS (outside CI)
 # Large build with RAM macros at 400 MHz; reports under build/synth/.
