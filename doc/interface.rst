@@ -57,6 +57,27 @@ define ``NDP_SMALL`` selects the small build).
      - 9,216 bytes
      - 9,216 bytes
 
+Parameters of the formal proofs
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The formal proofs run on the small build with some parameters reduced, so
+that the solvers finish. Every parameter not named here keeps its small-build
+value.
+
+.. list-table::
+   :header-rows: 1
+
+   * - proof
+     - parameters
+   * - packet-buffer cells (``formal_pbuf_cells``)
+     - 4 cells
+   * - one engine per direction (``formal_disp_owner``)
+     - 8 cells, 8 cache entries (16 tracked directions and 8
+       pseudo-directions), 2 engines, an out-of-order table of 2 directions
+       x 2 segments, 5 waiting directions per pseudo-direction
+   * - arrival order per direction (``formal_disp_order``)
+     - the same as ``formal_disp_owner``
+
 Clock, reset and enable
 -----------------------
 

@@ -453,6 +453,92 @@ Unit tests
      - the bucket tag and flow record packed and unpacked at every field's
        limits (B3)
 
+Formal proofs
+-------------
+
+``make formal`` runs every ``dv/formal/*.sby`` at once under the make
+jobserver, each under a wall-time limit of 600 s, and passes only when every
+proof ends with PASS. A failed, undecided or timed-out proof fails the
+target. It prints one line a proof with its result, its kind and depth, and
+its wall time. The proofs run on the reduced parameters listed in the
+specification (Builds, Parameters of the formal proofs). Each property is
+also written as concurrent SVA in the unit's bound checker, which every
+top-level test runs.
+
+.. list-table::
+   :header-rows: 1
+
+   * - property
+     - proof
+     - kind and depth
+     - SVA checker
+     - test that runs it
+   * - packet-buffer cells are never lost or duplicated: every cell is in
+       exactly one of the free list, the prefetch queue, the frame being
+       written and the frames handed out, the free count is the list plus
+       the queue, and a returned frame brings back exactly its own cells
+     - ``formal_pbuf_cells.sby``
+     - unbounded, k-induction at depth 1
+     - ``ndp_pbuf_chk`` (``a_pop_listed``, ``a_take_queued``,
+       ``a_take_free``, ``a_splice_live_chain``, ``a_done_cells``,
+       ``a_list_count``, ``a_free_conserved``)
+     - every top-level test, ``test_flow``, ``test_traffic`` and
+       ``test_load`` among them
+   * - one engine at most holds a flow direction, from the command that
+       starts its service period to its release
+     - ``formal_disp_owner.sby``
+     - bounded, depth 20
+     - ``ndp_disp_chk`` (``a_start_owner``, ``a_period_owner``,
+       ``a_one_holder``)
+     - ``test_load.LoadSpreadTest`` and every top-level test
+   * - the jobs of one flow direction reach the engines in the order the
+       dispatcher took them
+     - ``formal_disp_order.sby``
+     - bounded, depth 20
+     - ``ndp_disp_chk`` (``a_arrival_order``)
+     - ``test_load.LoadSpreadTest`` and every top-level test
+
+Each proof drives the unit from a harness beside its ``.sby`` file. Free
+inputs stand for the neighbours, with these assumptions:
+
+* Packet buffer: any beats and frame ends on the write port, and only the
+  handle of a frame handed out and not yet returned on the free port, once.
+  The beat reads and the packet table are left idle, because they do not
+  touch the free list or the links. The cell links, the prefetch queue and
+  the frame metadata are read from the design's own arrays, so the
+  induction holds for every content of them.
+* Dispatcher: a job's handle is not in use by another job until an engine
+  takes its command, the packet table answers two cycles after a read as
+  the packet buffer does, scan-part loads are answered in order, and each
+  engine takes commands up to the last of a period, offers its scan part
+  until it is taken, then releases the direction once. Held segments are
+  not offered, because the out-of-order table has proofs of its own. The
+  order proof watches one direction, any one, fixed after reset.
+
+Both dispatcher proofs are bounded at depth 20, which is not enough. A cover
+run found the first command at an engine in cycle 19 after reset, so the
+bound checks the first commands of both engines, two engines starting at
+once included, but never a second service period of a direction. The step
+to depth 21 did not finish in the two to three minutes we gave each of
+Yices, Bitwuzla and ABC's bmc3, and ABC's PDR did not converge. An unbounded
+proof needs induction invariants for the queue pipeline and its bypasses,
+which are not written yet. Until then the SVA of the same properties in the
+top-level tests carries them.
+
+Mutant M31 (``dv/mutants/table.csv``) is proved equivalent with eqy by
+``dv/formal/eqy_pbuf_wr.eqy``, which ``make mutants`` runs on a copy of
+``rtl/`` holding the fault. The frame writer is compared through a harness
+that passes the fields of the frame report and of the metadata write only
+in a cycle with their strobe, because ndp_parse and the metadata RAM read
+them only then. The row passes only when eqy passes.
+
+``make sim-check`` (outside CI) runs ``test_flow.HandshakeAlertCloseTest``
+of the small build on the simulator named in ``tools/README.rst`` with every
+bound checker, and reads the results file, since a failed test does not
+change that simulator's exit status. The test passes there, but one
+assertion fails (see the known issues), so the target fails. It takes about
+two minutes.
+
 Planned tests
 -------------
 
