@@ -10,9 +10,17 @@ out=$3
 module=${selection%%.*}
 testcase=${selection#*.}
 
+root=$PWD
 rm -rf "$out"
 mkdir -p "$out"
-results=$(realpath "$out")/results.xml
+out=$(realpath "$out")
+results=$out/results.xml
+
+# The tests write their captures into the working folder, so the simulator
+# runs in the output folder from file lists with absolute paths.
+for list in "$build" chk; do
+  sed "s#^rtl/#$root/rtl/#" "rtl/$list.f" > "$out/$list.f"
+done
 
 export COCOTB_TEST_MODULES=$module
 export COCOTB_TOPLEVEL=ndp_top
@@ -20,16 +28,15 @@ export TOPLEVEL_LANG=verilog
 export COCOTB_RESULTS_FILE=$results
 export COCOTB_REDUCED_LOG_FMT=1
 export NDP_BUILD=$build
-export PYTHONPATH=$PWD/dv:$PWD/dv/tests${PYTHONPATH:+:$PYTHONPATH}
+export PYTHONPATH=$root/dv:$root/dv/tests${PYTHONPATH:+:$PYTHONPATH}
 export PYGPI_PYTHON_BIN=$(command -v python3)
 export GPI_USERS="$(cocotb-config --libpython);$(cocotb-config --pygpi-entry-point)"
 if [ "$testcase" != "$selection" ]; then
   export COCOTB_TEST_FILTER="(^|\\.)${testcase}\$"
 fi
 
-poppy sim -f "rtl/$build.f" -f rtl/chk.f --top ndp_top --seed 1 \
-  --timescale 1ns/1ps -vpi "$(cocotb-config --lib-name-path vpi icarus)" \
-  > "$out/sim.log" 2>&1
+(cd "$out" && poppy sim -f "$build.f" -f chk.f --top ndp_top --seed 1 \
+  --timescale 1ns/1ps -vpi "$(cocotb-config --lib-name-path vpi icarus)" > sim.log 2>&1)
 status=$?
 
 python3 - "$results" "$status" "$out/sim.log" <<'PYTHON'
