@@ -532,12 +532,13 @@ that passes the fields of the frame report and of the metadata write only
 in a cycle with their strobe, because ndp_parse and the metadata RAM read
 them only then. The row passes only when eqy passes.
 
-``make sim-check`` (outside CI) runs ``test_flow.HandshakeAlertCloseTest``
-of the small build on the simulator named in ``tools/README.rst`` with every
-bound checker, and reads the results file, since a failed test does not
-change that simulator's exit status. The test passes there, but one
-assertion fails (see the known issues), so the target fails. It takes about
-two minutes.
+``make sim-check`` runs ``test_flow.HandshakeAlertCloseTest`` of the small
+build on the simulator named in ``tools/README.rst`` with every bound
+checker, and reads the results file, since a failed test does not change
+that simulator's exit status. It takes about ten seconds. The test passes
+there, but one assertion of the FIFO checker fails at the first clock edge
+after reset (see the known issues), so the target fails and stays outside
+CI until that is resolved.
 
 Planned tests
 -------------
