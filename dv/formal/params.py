@@ -1,11 +1,10 @@
 #!/usr/bin/env python3
-"""Replace build parameters of a copy of the package: params.py FILE NAME=VALUE ..."""
-
 import re
 import sys
 
 
 def main():
+    """params.py FILE NAME=VALUE ...: sets each localparam NAME of FILE, a copy of a package."""
     path = sys.argv[1]
     with open(path) as handle:
         text = handle.read()
