@@ -429,12 +429,19 @@ Two changes were reviewed before their RTL, by reviewers who had only the
 requirements, the specification and a note of each change: a tracked job
 waits behind untracked jobs only while its cache entry is freshly filled
 (row D3), and an error response during the swap pause no longer resumes the
-engines on half-new rows (row D12). The note went through three versions.
-Rows D13 to D18 come from the review of the first and rows D19 to D24 from
-the review of the second. The reviewers found that a table error while a
-flow is cached, full MSHRs or a full park store, an eviction racing an
-untracked miss, the two directions of a flow, a SYN takeover, a table clear
-and a reconnection on a closed entry hold under the new order rule.
+engines on half-new rows (row D12). The note on the order rule went through
+two versions and the note on the swap error through seven, each version
+reviewed afresh until a review found no critical or major fault. Rows D13 to
+D24 come from the first two reviews and rows D25 to D36 from the four
+reviews of the swap error that followed. The reviewers found that a table
+error while a flow is cached, full MSHRs or a full park store, an eviction
+racing an untracked miss, the two directions of a flow, a SYN takeover, a
+table clear and a reconnection on a closed entry hold under the new order
+rule. For the swap error they found that traffic before the first load, the
+abandoned packet of a failed pause, held segments, the moment scanning
+resumes, an immediate reload and the counters hold under the final version,
+and that it forwards no unscanned byte and has no hang. The swap error's
+RTL is not built yet, so its rows name no test.
 
 .. list-table::
    :header-rows: 1
@@ -532,4 +539,84 @@ and a reconnection on a closed entry hold under the new order rule.
      - minor
      - Scan halted rises at the edge the pause falls, ``BLOCKED`` and
        ``RESET_FLOW`` come first, and every pause stops the engines.
+     - Planned with row D12.
+   * - D25
+     - Marking a halted job's alert with a reserved rule id takes a rule
+       id that images may use, so a real match and a halt look alike.
+     - major
+     - A halt alert of its own type (3), with the fields of the restart
+       alert. Rule ids 0 to 1,023 stay with images.
+     - Planned with row D12.
+   * - D26
+     - An untracked data job while scanning is halted had two outcomes in
+       the note.
+     - minor
+     - ``NO_IMAGE``, no RST and one halt alert.
+     - Planned with row D12.
+   * - D27
+     - A blocked direction's job before its block point had no outcome
+       while scanning is halted.
+     - minor
+     - It is dropped with ``BLOCKED`` (row D28).
+     - Planned with row D12.
+   * - D28
+     - A direction is blocked after a clean segment S1. A retransmission
+       of S1 with other bytes lies wholly before the block point, so the
+       blocked rule forwards it unscanned and unverified. This holds in
+       the current design, halted or not.
+     - major
+     - Every job of a blocked direction with payload or a FIN is dropped
+       with ``BLOCKED``. Not built yet; listed in the known issues.
+     - Planned.
+   * - D29
+     - The alerts of a halted job were open: a restart alert for an old
+       generation, and alerts of later jobs of a reset flow.
+     - minor
+     - Exactly one halt alert per ``NO_IMAGE`` verdict and no other
+       alert. ``BLOCKED``, ``RESET_FLOW`` and ``CLOSED`` raise none.
+     - Planned with row D12.
+   * - D30
+     - Flow id 0 in an untracked halt alert names a real flow.
+     - minor
+     - Untracked halt alerts carry flow id 32'hFFFF_FFFF.
+     - Planned with row D12.
+   * - D31
+     - After a block, a reset rule or ``NO_IMAGE``, a new connection on
+       the same tuple keeps the blocked state, so all its data takes
+       ``BLOCKED`` until the flow ages out.
+     - major
+     - A new connection sets ``scan_reset``, and the next job of each
+       direction resets the whole scan part, the blocked state included,
+       before the blocked rule is applied.
+     - Planned with row D12.
+   * - D32
+     - Under row D28 a clean segment before the block point that was lost
+       downstream is not delivered again.
+     - minor
+     - Accepted and stated as a limit of the specification.
+     - Planned with row D12.
+   * - D33
+     - An error response in the cycle in which the pause would rise had
+       no outcome.
+     - minor
+     - It stops the load with no pause.
+     - Planned with row D12.
+   * - D34
+     - Clearing the blocked state in the TCP update of a new connection
+       adds a second writer to the scan part's single-port bank.
+     - minor
+     - The clear goes through ``scan_reset`` (row D31).
+     - Planned with row D12.
+   * - D35
+     - After a block rule alone the flow stays established, so a new SYN
+       takes ``SYN_EST`` and the tuple stays blocked.
+     - minor
+     - Accepted and stated as a limit: the blocked state ends with a
+       close or when the flow ages out.
+     - Planned with row D12.
+   * - D36
+     - ``STATUS.image_valid`` could read 1 while scanning is halted, when
+       an error comes before the first row write of a pause.
+     - minor
+     - ``image_valid`` reads as the inverse of the halted state.
      - Planned with row D12.
