@@ -25,6 +25,7 @@ COUNTERS = 60
 # out-of-order table
 OOO_SEGMENTS = 8                  # held segments a direction
 OOO_PIN_WAYS = 3                  # ways of a set that held segments may pin
+OOO_ENTRY_CELLS = 220             # held cells of one cache entry, a largest frame short of the cap
 
 # Choices the specification leaves open. The first reason of each tuple is the
 # model's prediction; the tests accept any of them.
@@ -527,34 +528,62 @@ class Model:
         if waiting and carries and seq_lt(flow.release_base[direction], seg.seq):
             self.flexible.append((CNT_HELD, None))
 
-    # re-entry of held heads, and the freeing of a closed flow's held segments
+    # release and cover of held heads, and the freeing of a closed flow's held segments
     def _settle(self, seg, flow, outcome):
         direction = seg.dir
         first = True
-        while flow.state != FS_CLOSED and not getattr(outcome, "reset", False):
+        while flow.state != FS_CLOSED or getattr(outcome, "reset", False):
             side = flow.held[direction]
-            if not side or not release_due(side[0].span[0], flow.tcp[direction].nxt):
+            nxt = flow.tcp[direction].nxt
+            if not side or not release_due(side[0].span[0], nxt):
                 break
             if first:
-                flow.release_base[direction] = flow.tcp[direction].nxt
+                flow.release_base[direction] = nxt
                 first = False
+
+            # a job that moved N past a held start covers that segment
+            if seq_lt(side[0].span[0], nxt):
+                held = side.pop(0)
+                self._cover(held)
+                outcome.released.append(held.outcome)
+                continue
+            if flow.state == FS_CLOSED or getattr(outcome, "reset", False):
+                break
+
             held = side.pop(0)
             flow.released[direction].append(held.outcome)
             result = self._tcp(held.seg, flow, "reentry")
             if result.action == "held":
-                # still beyond N after all; it keeps its place
-                side.insert(0, held)
-                break
+                # a segment is never held twice
+                result = self._reject(held.seg, RSN_OOO_TABLE, flow)
             self._copy_into(held.outcome, result)
             self._count(held.outcome)
             outcome.released.append(held.outcome)
         if flow.state == FS_CLOSED:
-            for side in flow.held:
-                for held in side:
-                    self._settle_drop(held.outcome, CLOSE_FREE_REASONS)
-                    outcome.released.append(held.outcome)
-                side.clear()
+            self._free_closed(flow, outcome, direction)
         return outcome
+
+    def _cover(self, held):
+        reason = RSN_RST_INEXACT if held.seg.has(TCP_RST) else RSN_OVERLAP
+        outcome = held.outcome
+        outcome.action = "host" if self.config.host(reason) else "drop"
+        outcome.reason = reason
+        outcome.port = held.seg.port
+        outcome.covered_by_job = True
+        self._count(outcome)
+
+    def _free_closed(self, flow, outcome, direction):
+        # the head at N was marked by the job and may re-enter before the reset-flow write
+        marked = None
+        side = flow.held[direction]
+        if getattr(outcome, "reset", False) and side and side[0].span[0] == flow.tcp[direction].nxt:
+            marked = side[0]
+        for side in flow.held:
+            for held in side:
+                reasons = CLOSE_FREE_REASONS + ((RSN_RESET_FLOW,) if held is marked else ())
+                self._settle_drop(held.outcome, reasons)
+                outcome.released.append(held.outcome)
+            side.clear()
 
     @staticmethod
     def _copy_into(target, source):
@@ -578,15 +607,18 @@ class Model:
             outcome.options = [("host" if config.host(reason) else "drop", reason)
                                for reason in OOO_OVERLAP_REASONS]
             return outcome
-        if len(side) >= OOO_SEGMENTS:
-            return self._reject(seg, RSN_OOO_TABLE, flow)
         if not side and self.held_directions() >= config.ooo_directions:
             return self._reject(seg, RSN_OOO_TABLE, flow)
         if not any(flow.held):
             pinned = [entry for entry in self._set_of(flow) if any(entry.held)]
             if len(pinned) >= OOO_PIN_WAYS:
                 return self._reject(seg, RSN_OOO_TABLE, flow)
+        if len(side) >= OOO_SEGMENTS:
+            return self._reject(seg, RSN_OOO_TABLE, flow)
         cells = seg.cells
+        entry_cells = sum(held.cells for each in flow.held for held in each)
+        if entry_cells + cells > OOO_ENTRY_CELLS:
+            return self._reject(seg, RSN_OOO_TABLE, flow)
         if not pool_fits(self.held_cells(), cells, config.ooo_pool_cells):
             return self._reject(seg, RSN_OOO_POOL, flow)
         outcome = Outcome("held", RSN_NONE, seg.port, flow=flow, direction=(seg.key, seg.dir),

@@ -9,7 +9,7 @@ from cocotb.triggers import ClockCycles, FallingEdge, Lock
 
 from model import dfa as dfa_model
 from model import frames, ndp
-from model.frames import RSN_OOO_TABLE
+from model.frames import RSN_OOO_POOL, RSN_OOO_TABLE
 from tb import regs
 from tb.dram import Fault
 from tb.env import (BUCKET_BASE, CACHE_SETS, CASES, CELLS, IMAGE_BASE, MSHRS, RECORD_BASE, SMALL,
@@ -557,17 +557,15 @@ class SweepRetireRaceTest(RaceTest):
 @pyuvm.test()
 class CoalescedOverHeldTest(RaceTest):
     """D7. (i) D lost, H after it held, and the sender resends D and H coalesced as one in-order
-    segment: it must be forwarded at once, not wait for the hold timeout. (ii) 9,000-byte
-    segments, S0 lost and S1-S7 held: S0's resend must not be refused by the per-flow cap.
-    The fix (an in-order segment frees the held segments it overlaps, and held cells per
-    entry stop one largest frame short of the cap, so S7 is refused and resent) is not yet
-    in the specification. The model has no out-of-order table, so the frames a held segment
-    ends as are not compared by reason counter."""
-
-    skipped_counters = (ndp.CNT_DROP_BASE + RSN_OOO_TABLE, 57)
+    segment: it must be forwarded at once, not wait for the hold timeout, and H is freed as
+    covered with OVERLAP. (ii) 9,000-byte segments, S0 lost and S1-S7 sent: held cells of
+    the entry stop at 220, so S7 is refused with OOO_TABLE (in the small build the 128-cell
+    pool refuses S4-S7 with OOO_POOL first). S0's resend must not be refused by the per-flow
+    cap, it releases the held segments in order, and the refused ones are sent again."""
 
     async def body(self):
         bench = self.bench
+        model = bench.model
         await self.set_timers(prescale=0xFFFF, hold=0xFFFF)
 
         # (i) coalesced resend over a held segment
@@ -594,26 +592,31 @@ class CoalescedOverHeldTest(RaceTest):
         second = Connection("10.90.1.1", "10.90.1.2", 46001, 80)
         await self.send(second.handshake() + [(second.ack(1), 1)])
         await self.drain()
+        start = second.seq[0]
         segments = [second.data(0, digits(9000, index)) for index in range(8)]
-        resend_last = second.build(0, "PA", payload=digits(9000, 7),
-                                   seq=(second.seq[0] - 9000) & 0xFFFFFFFF)
-        model = bench.model
-        outcomes = [model.process(frame, 0) for frame in segments[:7]]
-        refused = self.taken(ndp.Outcome("drop", RSN_OOO_TABLE, 0))
-        last = model.process(resend_last, 0)
-        for outcome in outcomes[1:]:
-            outcome.tracked = False
-        planned = [(segments[index], 0, False, outcomes[index]) for index in range(1, 7)]
-        planned.append((segments[7], 0, False, refused))
-        await self.send(planned)
+        await self.send([(frame, 0) for frame in segments[1:]])
+        await bench.rx.wait()
         await ClockCycles(cocotb.top.clk, 400)
         cells = await self.held_cells()
-        self.logger.info(f"{cells} cells held with S1-S7 sent")
-        await self.send([(segments[0], 0, False, outcomes[0])])
+        held_now = model.held_cells()
+        self.logger.info(f"{cells} cells held with S1-S7 sent, {held_now} by the model")
+        if cells != held_now:
+            raise TestFailure(f"{cells} cells held with S1-S7 sent, expected {held_now}")
+        await self.send([(segments[0], 0)])
         await self.wait_until(lambda: self.egress_cycles(segments[0]), 20000, "S0's resend on egress")
         await self.drain()
-        await self.send([(resend_last, 0, False, last), (second.ack(1), 1)])
-        self.jumbo = segments[:7] + [resend_last]
+
+        # the sender resends what the table refused, in order
+        refused = [index for index, item in enumerate(self.env.scoreboard.outcomes[-8:])
+                   if item.outcome.reason in (RSN_OOO_TABLE, RSN_OOO_POOL)]
+        expected = [7] if not SMALL else [4, 5, 6, 7]
+        if [index + 1 for index in refused] != expected:
+            raise TestFailure(f"the model refuses S{[index + 1 for index in refused]}, "
+                              f"expected S{expected}")
+        resends = [second.build(0, "PA", payload=digits(9000, index),
+                                seq=(start + 9000 * index) & 0xFFFFFFFF) for index in expected]
+        await self.send([(frame, 0) for frame in resends] + [(second.ack(1), 1)])
+        self.jumbo = segments[:7] + resends
 
     async def check(self):
         self.check_order(self.jumbo, "the jumbo flow")
