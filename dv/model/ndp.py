@@ -707,6 +707,9 @@ class Model:
             else:
                 return self._reject(seg, RSN_CLOSED, flow)
 
+        # the N a job carries to ndp_act, when its direction was synchronized before it
+        seg.carried_n = td.nxt if td.syn_seen else None
+
         # rule 2, RST
         if rst:
             honoured = ((td.syn_seen and seq == td.nxt)
@@ -755,6 +758,7 @@ class Model:
         if not td.syn_seen:
             if flow.state == FS_ESTABLISHED:
                 td.nxt, td.syn_seen, td.port = seq, True, seg.port
+                seg.carried_n = seq
             else:
                 return self._reject(seg, RSN_OUT_WINDOW, flow)
 

@@ -206,6 +206,12 @@ def verdict(model, flow, seg, outcome, frame):
     """ndp_act's view of one tracked verdict, in verdict order."""
     act = state(flow)
     outcome.rsts = []
+
+    # an end not valid is loaded from the job's N first, whatever the verdict
+    carried = getattr(seg, "carried_n", None)
+    if not act.valid[seg.dir] and carried is not None:
+        act.end[seg.dir], act.valid[seg.dir] = carried, True
+
     deferred = (flow.key, seg.dir) in getattr(model, "late_directions", ())
     if outcome.action == "forward":
         if deferred:

@@ -710,27 +710,25 @@ class HeldTimeoutReleaseTest(RaceTest):
 @pyuvm.test()
 class PickupDropThenResetTest(RaceTest):
     """D9. A flow is picked up midstream by S1, which a drop rule drops, and S2 hits a reset
-    rule. The RST to the receiver must carry S1's sequence, the receiver's next expected
-    byte, so that an RFC 5961 receiver accepts it. The fix (carry N from before the segment
-    and use it as the end at a direction's first verdict after a fill) is not yet in the
-    specification, so the expected RSTs are the model's with that end put in by the test."""
+    rule. S1's verdict loads the direction's end from the N its job carries, S1's own
+    sequence, and the rule drop leaves it there, so the RST to the receiver carries the
+    receiver's next expected byte and an RFC 5961 receiver accepts it."""
 
     async def body(self):
-        model = self.bench.model
         for index, v6 in enumerate((False, True)):
             addresses = ("2001:db8::91", "2001:db8::92") if v6 else ("10.92.0.1", "10.92.0.2")
             connection = Connection(*addresses, 46200 + index, 80, v6=v6)
             receiver_next = connection.seq[0]
             dropped = connection.data(0, b"xx evil42x yy")
             reset = connection.data(0, b"then KILL\x00 here")
-            first = model.process(dropped, 0)
-            second = model.process(reset, 0)
+            await self.send([(dropped, 0), (reset, 0)])
+            first, second = [item.outcome for item in self.env.scoreboard.outcomes[-2:]]
             if first.reason != frames.RSN_RULE or not second.rsts:
                 raise TestFailure("model does not drop S1 by rule and reset on S2")
             to_receiver, to_sender = second.rsts
-            to_receiver.seq = receiver_next
-            to_sender.ack = receiver_next
-            await self.send([(dropped, 0, False, first), (reset, 0, False, second)])
+            if (to_receiver.seq, to_sender.ack) != (receiver_next, receiver_next):
+                raise TestFailure(f"model RSTs carry {to_receiver.seq:#010x}, expected the "
+                                  f"dropped segment's {receiver_next:#010x}")
             await self.drain()
 
 

@@ -146,8 +146,9 @@ class RstIpv6VlanTest(RstAfterDataTest):
 
 @pyuvm.test()
 class RstPickupFallbackTest(RstTest):
-    """A midstream pickup whose first segment resets: no end is valid, so the RSTs carry the
-    segment's own sequence and ACK numbers."""
+    """A midstream pickup whose first segment resets: the offending end is loaded from the N
+    its job carries, its own sequence, and the reverse end is not valid, so the RSTs carry
+    the segment's own sequence and ACK numbers."""
 
     async def body(self):
         connection = Connection("10.20.1.1", "10.20.1.2", 42010, 8080, isn=(0xFFFFFFF0, 0x1234))
