@@ -1,31 +1,22 @@
+import struct
 from dataclasses import dataclass, field
 
-from .frames import ETH_VLAN, RSN_RESET_FLOW, TCP_ACK, TCP_FIN, TCP_RST, TCP_SYN
+from .frames import ETH_VLAN, RSN_RESET_FLOW, TCP_ACK, TCP_FIN, TCP_RST, TCP_SYN, ones_sum
 
 MASK32 = 0xFFFFFFFF
 CNT_RST = 59
 RSTS_PER_RESET = 2
 
-# CHOICES THE SPECIFICATION LEAVES OPEN
-# Each is the widest the requirements allow, so one edit settles it.
-RST_FLAGS = (TCP_RST | TCP_ACK, TCP_RST)   # accepted flag sets
-RST_TDEST = 0                               # both RSTs leave on the forward side
-RST_REASON = 0                              # tuser reason of a generated RST
-RST_TTL_MIN = 1                             # any TTL or hop limit from 1 up
+# FIELDS OF A GENERATED RST
+RST_FLAGS = TCP_RST | TCP_ACK
+RST_TDEST = 0
+RST_REASON = 0
+RST_HOP_LIMIT = 64
+RST_MIN_FRAME = 60
 
 
 def seq_lt(a, b):
     return ((a - b) & MASK32) >> 31 == 1
-
-
-def rst_ack(flags, expected):
-    """Acknowledgment a generated RST must carry: the peer's end with ACK, else 0."""
-    return expected if flags & TCP_ACK else 0
-
-
-def sender_port(offending_port, reverse_port):
-    """Egress port towards the sender: where the reverse direction's frames leave."""
-    return offending_port if reverse_port is None else reverse_port ^ 1
 
 
 # PER-ENTRY STATE OF NDP_ACT
@@ -93,6 +84,7 @@ class ExpectedRst:
     ack: int                  # with the ACK flag
     tags: tuple               # (TPID, TCI) of each VLAN tag of the offending frame
     port: int                 # egress tuser port
+    macs: bytes = b""         # destination and source MAC addresses of the RST
     flow_key: tuple = None
     race: object = None       # RstRace when the reverse verdicts race this reset verdict
 
@@ -122,14 +114,39 @@ def request(flow, seg, frame):
     d, o = seg.dir, 1 - seg.dir
     offending = act.end[d] if act.valid[d] else first_byte(seg)
     reverse = act.end[o] if act.valid[o] else seg.ack
-    reverse_tcp = flow.tcp[o]
-    reverse_port = reverse_tcp.port if reverse_tcp.syn_seen else None
     tags = vlan_tags(frame)
+    macs = bytes(frame[0:12])
     to_receiver = ExpectedRst("receiver", seg.is_v6, seg.src, seg.dst, seg.sport, seg.dport,
-                              offending, reverse, tags, seg.port ^ 1, flow.key)
+                              offending, reverse, tags, seg.port ^ 1, macs, flow.key)
     to_sender = ExpectedRst("sender", seg.is_v6, seg.dst, seg.src, seg.dport, seg.sport,
-                            reverse, offending, tags, sender_port(seg.port, reverse_port), flow.key)
+                            reverse, offending, tags, seg.port,
+                            macs[6:12] + macs[0:6], flow.key)
     return [to_receiver, to_sender]
+
+
+def frame_bytes(expected, seq, ack):
+    """The RST frame, byte for byte, for one pair of sequence and acknowledgment numbers."""
+    ethernet = bytearray(expected.macs)
+    for tpid, tci in expected.tags:
+        ethernet += struct.pack(">HH", tpid, tci)
+    if expected.is_v6:
+        source, destination = expected.src.to_bytes(16, "big"), expected.dst.to_bytes(16, "big")
+        ethernet += struct.pack(">H", 0x86DD)
+        ip = struct.pack(">IHBB", 6 << 28, 20, 6, RST_HOP_LIMIT) + source + destination
+        pseudo = source + destination + struct.pack(">IxxxB", 20, 6)
+    else:
+        source = (expected.src & MASK32).to_bytes(4, "big")
+        destination = (expected.dst & MASK32).to_bytes(4, "big")
+        ethernet += struct.pack(">H", 0x0800)
+        header = struct.pack(">BBHHHBBH", 0x45, 0, 40, 0, 0x4000, RST_HOP_LIMIT, 6, 0)
+        header += source + destination
+        ip = header[:10] + struct.pack(">H", 0xFFFF - ones_sum(header)) + header[12:]
+        pseudo = source + destination + struct.pack(">xBH", 6, 20)
+    tcp = struct.pack(">HHIIBBHHH", expected.sport, expected.dport, seq, ack, 5 << 4, RST_FLAGS,
+                      0, 0, 0)
+    tcp = tcp[:16] + struct.pack(">H", 0xFFFF - ones_sum(pseudo + tcp)) + tcp[18:]
+    frame = bytes(ethernet) + ip + tcp
+    return frame + bytes(max(0, RST_MIN_FRAME - len(frame)))
 
 
 # RESET VERDICTS RACING THE REVERSE DIRECTION

@@ -2,10 +2,21 @@ import subprocess
 
 from model import frames, rst
 
-FIELDS = ["frame.len", "eth.type", "vlan.id", "ieee8021ad.id", "vlan.etype", "ip.src", "ip.dst", "ipv6.src",
-          "ipv6.dst", "ip.ttl", "ipv6.hlim", "ip.checksum.status", "tcp.srcport", "tcp.dstport",
-          "tcp.seq_raw", "tcp.ack_raw", "tcp.flags", "tcp.len", "tcp.checksum.status"]
-ETH_MIN = 60
+FIELDS = ["frame.len", "eth.dst", "eth.src", "eth.type", "vlan.id", "ieee8021ad.id", "vlan.etype",
+          "ip.hdr_len", "ip.dsfield", "ip.len", "ip.id", "ip.flags", "ip.frag_offset", "ip.ttl",
+          "ip.proto", "ip.checksum.status", "ip.src", "ip.dst", "ipv6.tclass", "ipv6.flow",
+          "ipv6.plen", "ipv6.nxt", "ipv6.hlim", "ipv6.src", "ipv6.dst", "tcp.srcport", "tcp.dstport",
+          "tcp.seq_raw", "tcp.ack_raw", "tcp.hdr_len", "tcp.flags", "tcp.window_size_value",
+          "tcp.urgent_pointer", "tcp.len", "tcp.checksum.status"]
+
+# values tshark must show, by IP version
+IPV4_FIELDS = {"ip.hdr_len": 20, "ip.dsfield": 0, "ip.len": 40, "ip.id": 0, "ip.flags": 0x02,
+               "ip.frag_offset": 0, "ip.ttl": rst.RST_HOP_LIMIT, "ip.proto": 6,
+               "ip.checksum.status": 1}
+IPV6_FIELDS = {"ipv6.tclass": 0, "ipv6.flow": 0, "ipv6.plen": 20, "ipv6.nxt": 6,
+               "ipv6.hlim": rst.RST_HOP_LIMIT}
+TCP_FIELDS = {"tcp.hdr_len": 20, "tcp.flags": rst.RST_FLAGS, "tcp.window_size_value": 0,
+              "tcp.urgent_pointer": 0, "tcp.len": 0, "tcp.checksum.status": 1}
 
 
 def _first(value):
@@ -106,6 +117,17 @@ class RstChecker:
         return [f"{expected.describe()}: {len(frame)} bytes" for expected, frame, _, _ in self.seen]
 
 
+def _number(value):
+    try:
+        return int(_first(value), 0)
+    except ValueError:
+        return None
+
+
+def _mac(text):
+    return bytes(int(part, 16) for part in text.split(":")) if text else b""
+
+
 def compare(expected, frame, tdest, tuser, row, allowed):
     problems = []
     if tdest != rst.RST_TDEST:
@@ -114,10 +136,13 @@ def compare(expected, frame, tdest, tuser, row, allowed):
         problems.append(f"egress port {tuser >> 5}, expected {expected.port}")
     if tuser & 0x1F != rst.RST_REASON:
         problems.append(f"reason {tuser & 0x1F}")
-    if int(row["frame.len"] or 0) < ETH_MIN:
-        problems.append(f"frame of {row['frame.len']} bytes")
+    length = len(rst.frame_bytes(expected, 0, 0))
+    if len(frame) != length or _number(row["frame.len"]) != length:
+        problems.append(f"frame of {len(frame)} bytes, expected {length}")
 
-    # tags
+    # Ethernet and tags
+    if _mac(_first(row["eth.dst"])) + _mac(_first(row["eth.src"])) != expected.macs:
+        problems.append(f"MAC addresses {row['eth.dst']} <- {row['eth.src']}")
     tags = rst.vlan_tags(frame)
     if tags != expected.tags:
         problems.append(f"VLAN tags {tags}, expected {expected.tags}")
@@ -129,42 +154,40 @@ def compare(expected, frame, tdest, tuser, row, allowed):
     if service_ids != [tci & 0xFFF for tpid, tci in expected.tags if tpid == 0x88A8]:
         problems.append(f"tshark 802.1ad ids {service_ids}")
 
-    # addresses and ports
+    # IP header
     if expected.is_v6:
-        source, destination, ttl = row["ipv6.src"], row["ipv6.dst"], row["ipv6.hlim"]
+        source, destination, fixed = row["ipv6.src"], row["ipv6.dst"], IPV6_FIELDS
     else:
-        source, destination, ttl = row["ip.src"], row["ip.dst"], row["ip.ttl"]
-        if row["ip.checksum.status"] != "1":
-            problems.append(f"IPv4 header checksum status {row['ip.checksum.status']!r}")
-    if not source or _address(source) != expected.src or _address(destination) != expected.dst:
+        source, destination, fixed = row["ip.src"], row["ip.dst"], IPV4_FIELDS
+    if not source or _address(_first(source)) != expected.src & (
+            (1 << 128) - 1 if expected.is_v6 else 0xFFFFFFFF) \
+            or _address(_first(destination)) != expected.dst & (
+            (1 << 128) - 1 if expected.is_v6 else 0xFFFFFFFF):
         problems.append(f"addresses {source} -> {destination}")
-    if not ttl or int(_first(ttl)) < rst.RST_TTL_MIN:
-        problems.append(f"TTL {ttl!r}")
-    if (int(row["tcp.srcport"] or -1), int(row["tcp.dstport"] or -1)) != (expected.sport,
-                                                                         expected.dport):
-        problems.append(f"ports {row['tcp.srcport']} -> {row['tcp.dstport']}")
 
     # TCP header
-    if row["tcp.checksum.status"] != "1":
-        problems.append(f"TCP checksum status {row['tcp.checksum.status']!r}")
-    flags = int(row["tcp.flags"], 16) if row["tcp.flags"] else -1
-    if flags not in rst.RST_FLAGS:
-        problems.append(f"flags {flags:#x}")
+    for name, value in list(fixed.items()) + list(TCP_FIELDS.items()):
+        if _number(row[name]) != value:
+            problems.append(f"{name} {row[name]!r}, expected {value:#x}")
+    if (_number(row["tcp.srcport"]), _number(row["tcp.dstport"])) != (expected.sport, expected.dport):
+        problems.append(f"ports {row['tcp.srcport']} -> {row['tcp.dstport']}")
+
     # sequence and acknowledgment, one pair per choice of the racing reverse packets
-    seq, ack = int(row["tcp.seq_raw"] or -1), int(row["tcp.ack_raw"] or -1)
+    seq, ack = _number(row["tcp.seq_raw"]), _number(row["tcp.ack_raw"])
     if not allowed:
         racing = ", ".join(f"{pair[0]:#010x}/{pair[1]:#010x}"
                            for pair in map(expected.fields, expected.race.all_ends()))
         problems.append(f"the racing reverse packets that left forwarded are no prefix of their "
                         f"direction, or left after the RSTs (sequence/acknowledgment {racing})")
-    elif flags >= 0 and (seq, ack) not in [(one, rst.rst_ack(flags, other)) for one, other in allowed]:
-        if seq not in [one for one, other in allowed]:
-            problems.append(f"sequence {max(seq, 0):#010x}, expected "
-                            + " or ".join(f"{one:#010x}" for one, other in allowed))
-        else:
-            problems.append(f"acknowledgment {max(ack, 0):#010x}, expected "
-                            + " or ".join(f"{rst.rst_ack(flags, other):#010x}"
-                                          for one, other in allowed if one == seq))
-    if row["tcp.len"] != "0":
-        problems.append(f"TCP payload of {row['tcp.len']} bytes")
+    elif (seq, ack) not in allowed:
+        problems.append(f"sequence/acknowledgment {seq or 0:#010x}/{ack or 0:#010x}, expected "
+                        + " or ".join(f"{one:#010x}/{other:#010x}" for one, other in allowed))
+
+    # every other byte, padding included
+    if not problems and bytes(frame) not in [rst.frame_bytes(expected, one, other)
+                                             for one, other in allowed]:
+        wanted = rst.frame_bytes(expected, seq, ack)
+        offsets = [index for index in range(min(len(frame), len(wanted)))
+                   if frame[index] != wanted[index]]
+        problems.append(f"bytes at offsets {offsets[:8]} differ from the specified RST")
     return problems
