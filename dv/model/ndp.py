@@ -209,6 +209,9 @@ class Flow:
     held: list = field(default_factory=lambda: [[], []])    # per direction, in sequence order
     released: list = field(default_factory=lambda: [[], []])
     release_base: list = field(default_factory=lambda: [0, 0])
+    since_fill: list = field(default_factory=list)   # outcomes since the model's last fill
+    fill_settled: bool = False                        # one of them has left
+    evicted: bool = False                             # the testbench saw its write-back
 
     @property
     def flow_id(self):
@@ -307,6 +310,8 @@ class Model:
         self.reset_races = False    # True: later packets of a reset flow take the allowed set
         self.settled = []           # held outcomes settled outside process()
         self.retired = []
+        self.lookups_free = 0       # lookups that may count as a hit or as a miss
+        self.set_keys = {}          # set -> keys installed since the last table clear
 
     # table and image commands
     def table_clear(self):
@@ -314,6 +319,7 @@ class Model:
         self.flows.clear()
         self.buckets.clear()
         self.cache.clear()
+        self.set_keys.clear()
         self.table_error = False
 
     def image_loaded(self, dfa):
@@ -334,6 +340,8 @@ class Model:
         self.config.start_state = 0
         self.dfa = None
         self.cache.clear()
+        self.set_keys.clear()
+        self.lookups_free = 0
 
     # TABLE ERRORS AND AGING
 
@@ -385,6 +393,7 @@ class Model:
         entries = self._set_of(flow)
         if flow in entries:
             entries.remove(flow)
+        flow.evicted = True
 
     # HELD SEGMENTS
 
@@ -466,7 +475,7 @@ class Model:
     def _segment(self, seg):
         flow = self.flows.get(seg.key)
         if flow is not None and not self.cached(flow) and self.table_error:
-            self.counters[CNT_MISS] += 1
+            self._count_lookup(flow, False)
             return self._full(seg, self.bucket_of(seg.key))
         if flow is not None:
             self._touch(flow)
@@ -481,8 +490,10 @@ class Model:
             if self.reset_races:
                 flow.recent = [earlier for earlier in flow.recent
                                if not getattr(earlier, "left", False)] + [outcome]
+            if not flow.fill_settled:
+                flow.since_fill.append(outcome)
             return outcome
-        self.counters[CNT_MISS] += 1
+        self._count_lookup(None, False)
         bucket = self.bucket_of(seg.key)
         ways = self.buckets.setdefault(bucket, [None] * 4)
         syn = seg.has(TCP_SYN) and not seg.has(TCP_ACK)
@@ -505,9 +516,12 @@ class Model:
         self.flows[seg.key] = flow
         self._install(flow)
         if syn:
-            return self._settle(seg, flow, self._tcp(seg, flow, "new"))
-        flow.scan[0].restarted = flow.scan[1].restarted = True
-        return self._settle(seg, flow, self._tcp(seg, flow, "pickup"))
+            outcome = self._settle(seg, flow, self._tcp(seg, flow, "new"))
+        else:
+            flow.scan[0].restarted = flow.scan[1].restarted = True
+            outcome = self._settle(seg, flow, self._tcp(seg, flow, "pickup"))
+        flow.since_fill.append(outcome)
+        return outcome
 
     def _full(self, seg, bucket):
         if self.config.fail_closed:
@@ -656,12 +670,39 @@ class Model:
         flow.last_seen = self.clock
         entries = self._set_of(flow)
         if flow in entries:
-            self.counters[CNT_HIT] += 1
+            self._count_lookup(flow, True)
             entries.remove(flow)
             entries.append(flow)
         else:
-            self.counters[CNT_MISS] += 1
+            self._count_lookup(flow, False)
             self._install(flow)
+
+    def _count_lookup(self, flow, hit):
+        """Counter 6 or 7 for one lookup, or a free count where the model cannot tell.
+
+        The first packet of an unknown flow always misses. Later packets of a
+        flow miss while its fill is in flight, and the model does not follow
+        fill timing, so a lookup is certain only once a packet of the flow since
+        its last fill has left. Eviction is certain only where the testbench saw
+        the write-back, and it cannot happen in a set that has had at most four
+        flows installed since the table clear. The aging sweep makes every known
+        flow uncertain.
+        """
+        if flow is None:
+            sure = True
+        elif flow.evicted and not hit:
+            sure = True
+        else:
+            crowded = len(self.set_keys.get(flow.bucket % self.config.cache_sets, ())) > 4
+            if not flow.fill_settled and any(getattr(outcome, "left", False)
+                                             for outcome in flow.since_fill):
+                flow.fill_settled, flow.since_fill = True, []
+            settled = flow.fill_settled
+            sure = settled and not crowded and not self.config.sweep_interval
+        if sure:
+            self.counters[CNT_HIT if hit else CNT_MISS] += 1
+        else:
+            self.lookups_free += 1
 
     def _install(self, flow):
         # only pins of held segments are modelled: other packets are taken as gone
@@ -671,6 +712,9 @@ class Model:
             syn_only = [entry for entry in unpinned if entry.state == FS_SYN_ONLY]
             entries.remove(syn_only[0] if syn_only else unpinned[0])
         entries.append(flow)
+        self.set_keys.setdefault(flow.bucket % self.config.cache_sets, set()).add(flow.key)
+        flow.since_fill, flow.fill_settled = [], False
+        flow.evicted = False
         rst_model.fill(flow)
 
     def _fresh_scan(self):

@@ -256,8 +256,26 @@ class Scoreboard(uvm_component):
                                       for action, reason in outcome.options if action == "drop"))
         return fixed, flexible
 
+    @staticmethod
+    def lookup_mismatches(observed, model):
+        """Hits and misses: the model's certain counts plus the free lookups split either way."""
+        hits, misses = model.counters[ndp.CNT_HIT], model.counters[ndp.CNT_MISS]
+        free = model.lookups_free
+        seen_hits, seen_misses = observed[ndp.CNT_HIT], observed[ndp.CNT_MISS]
+        if seen_hits < hits or seen_misses < misses or seen_hits + seen_misses != hits + misses + free:
+            return [(ndp.CNT_HIT, seen_hits, f"{hits} to {hits + free}"),
+                    (ndp.CNT_MISS, seen_misses, f"{misses} to {misses + free}, "
+                                                f"{hits + misses + free} lookups in all")]
+        return []
+
     def counter_mismatches(self, observed, model, indices):
         """Counters that no choice of the free outcomes explains, as (index, observed, expected)."""
+        return (self.lookup_mismatches(observed, model)
+                + self.outcome_mismatches(observed, model,
+                                          [index for index in indices
+                                           if index not in (ndp.CNT_HIT, ndp.CNT_MISS)]))
+
+    def outcome_mismatches(self, observed, model, indices):
         fixed, flexible = self.expected_counters(model)
         free = {index: observed[index] - fixed[index] for index in indices}
         wrong = [(index, observed[index], fixed[index]) for index in indices

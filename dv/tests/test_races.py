@@ -133,6 +133,7 @@ class RaceTest(NdpTest):
         """Count a frame whose outcome the test hands in, as the model counts its own."""
         model = self.bench.model
         model.counters[ndp.CNT_RX] += 1
+        model.lookups_free += 1
         model._count(outcome)
         return outcome
 
@@ -657,6 +658,7 @@ class HeldTimeoutReleaseTest(RaceTest):
             optional = ndp.Outcome("forward", 0, 1)
             optional.segment = frames.decode(first_copy).segment
             model.counters[ndp.CNT_RX] += 1
+            model.counters[ndp.CNT_HIT] += 1
             await self.send([(first_copy, 0, False, optional)])
             if index == 0:
                 await ClockCycles(cocotb.top.clk, 100)
