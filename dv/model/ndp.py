@@ -211,6 +211,8 @@ class Flow:
     release_base: list = field(default_factory=lambda: [0, 0])
     since_fill: list = field(default_factory=list)   # outcomes since the model's last fill
     fill_settled: bool = False                        # one of them has left
+    busy: bool = False                                # a packet since the block was last quiet
+    races: int = 0                                    # reset verdicts raced so far
     evicted: bool = False                             # the testbench saw its write-back
 
     @property
@@ -308,6 +310,7 @@ class Model:
         self.taken_over = []        # (lost flow, key of the new flow)
         self.table_error = False
         self.reset_races = False    # True: later packets of a reset flow take the allowed set
+        self.pin_races = False      # True: a SYN on a closed busy flow may meet its pins
         self.settled = []           # held outcomes settled outside process()
         self.retired = []
         self.lookups_free = 0       # lookups that may count as a hit or as a miss
@@ -482,11 +485,19 @@ class Model:
             flow.last_cycle = self.time_source()
             self._reentry_race(seg, flow)
             racing = flow.reset_race
+            pinned = self.pin_races and flow.busy
+            flow.busy = True
             outcome = self._settle(seg, flow, self._tcp(seg, flow, "hit"))
+            if getattr(seg, "new_connection", False) and pinned:
+                # the old connection's packets may still pin the entry
+                outcome.options = [(outcome.action, outcome.reason), ("drop", RSN_CLOSED)]
+            racing = racing and flow.reset_race
             if racing and outcome.options is None and outcome.action != "held":
                 outcome.options = [(outcome.action, outcome.reason), ("drop", RSN_CLOSED)]
                 if outcome.action == "drop" and outcome.reason == RSN_CLOSED:
                     outcome.options = None
+            if racing and outcome.options and ("drop", RSN_CLOSED) in outcome.options:
+                outcome.closed_group = (flow.key, flow.races)
             if self.reset_races:
                 flow.recent = [earlier for earlier in flow.recent
                                if not getattr(earlier, "left", False)] + [outcome]
@@ -511,6 +522,7 @@ class Model:
         flow = Flow(key=seg.key, bucket=bucket, way=way, last_seen=self.clock,
                     state=FS_SYN_ONLY if syn else FS_ESTABLISHED)
         flow.last_cycle = self.time_source()
+        flow.busy = True
         flow.scan = [self._fresh_scan(), self._fresh_scan()]
         ways[way] = flow
         self.flows[seg.key] = flow
@@ -748,6 +760,12 @@ class Model:
                 td, to = flow.tcp[d], flow.tcp[o]
                 flow.state = FS_SYN_ONLY
                 rst_model.new_connection(flow)
+                seg.new_connection = True
+
+                # holding the only pin, the SYN comes after the reset-flow write
+                if flow.reset_race:
+                    flow.reset_race = False
+                    rst_model.close_race(flow)
             else:
                 return self._reject(seg, RSN_CLOSED, flow)
 
@@ -948,6 +966,7 @@ class Model:
         Earlier reverse-direction packets that have not left are free the same way.
         """
         flow.reset_race, flow.reset_dir = True, direction
+        flow.races += 1
         for earlier in flow.recent:
             if (earlier.direction == (flow.key, 1 - direction) and not getattr(earlier, "left", False)
                     and earlier.action != "drop" and earlier.options is None):
@@ -988,6 +1007,7 @@ class Model:
                 flow.state = FS_CLOSED
             rst_model.close_race(flow)
             flow.recent = []
+            flow.busy = False
 
     def _scan(self, seg, scan, kind, flow_id, direction, job_seq, rec_slot=None):
         fin = 1 if seg.has(TCP_FIN) else 0

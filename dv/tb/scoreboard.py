@@ -77,6 +77,7 @@ class Scoreboard(uvm_component):
         self.latencies = []
         self.alerts_seen = 0
         self.observed_alerts = []
+        self.open_drops = None
 
     def error(self, text):
         self.logger.error(text)
@@ -178,6 +179,14 @@ class Scoreboard(uvm_component):
         if item.sent_cycle is not None:
             self.latencies.append((item, cycle - item.sent_cycle))
 
+    @staticmethod
+    def describe(item):
+        segment = item.outcome.segment
+        if segment is None:
+            return f"frame {item.index}"
+        return (f"frame {item.index} ({segment.sport}->{segment.dport} seq {segment.seq:#010x} "
+                f"flags {segment.flags:#04x} {segment.pay_len} bytes)")
+
     def check_order(self, item):
         key = self.order_key(item)
         if key is None:
@@ -189,7 +198,9 @@ class Scoreboard(uvm_component):
         if order and order[0] is item:
             order.popleft()
         else:
-            self.error(f"frame {item.index}: forwarded out of order in its direction")
+            ahead = self.describe(order[0]) if order else "none"
+            self.error(f"{self.describe(item)}: forwarded out of order in its direction, "
+                       f"ahead of {ahead}")
             if item in order:
                 order.remove(item)
 
@@ -222,7 +233,7 @@ class Scoreboard(uvm_component):
         for frame, queue in self.pending.items():
             for item in queue:
                 if not self.may_drop(item):
-                    self.error(f"frame {item.index} never left (expected {item.outcome.action} "
+                    self.error(f"{self.describe(item)} never left (expected {item.outcome.action} "
                                f"{frames.REASON_NAMES[item.outcome.reason]})")
 
         # alerts dropped for lack of room are counted by the block, not predicted
@@ -236,10 +247,45 @@ class Scoreboard(uvm_component):
         self.check_streams(model)
         return self.errors
 
+    # packets of a flow after its reset verdict
+    def closed_order(self):
+        """Drops each racing packet may have taken, once the closed flow is taken as final.
+
+        The reset-flow write lands in ndp_tcp at one point of the flow's arrival
+        order: every packet before it meets the open context and every later one
+        meets the closed flow. A packet that arrived before one that left was
+        therefore not dropped as CLOSED.
+        """
+        if getattr(self, "open_drops", None) is not None:
+            return self.open_drops
+        self.open_drops = {}
+        groups = defaultdict(list)
+        for item in self.outcomes:
+            group = getattr(item.outcome, "closed_group", None)
+            if group is not None:
+                groups[group].append(item)
+        for items in groups.values():
+            items.sort(key=lambda item: item.index)
+            left = [item for item in items if item.chosen is not None]
+            if not left:
+                continue
+            last = left[-1]
+            for item in items:
+                if item.index >= last.index or item.chosen is not None:
+                    continue
+                drops = [reason for action, reason in item.outcome.options
+                         if action == "drop" and reason != frames.RSN_CLOSED]
+                self.open_drops[id(item)] = drops
+                if not drops:
+                    self.error(f"frame {item.index}: did not leave, so it met the closed flow, but "
+                               f"frame {last.index} of the flow came after it and left")
+        return self.open_drops
+
     # counters of outcomes the specification leaves free
     def expected_counters(self, model):
         fixed = list(model.counters)
         flexible = list(model.flexible)
+        open_drops = self.closed_order()
         for item in self.outcomes:
             outcome = item.outcome
             if outcome.options is None or outcome.action == "held":
@@ -252,8 +298,9 @@ class Scoreboard(uvm_component):
                     fixed[ndp.CNT_HOST] += 1
                     fixed[ndp.CNT_HOST_BASE + reason] += 1
             else:
-                flexible.append(tuple(ndp.CNT_DROP_BASE + reason
-                                      for action, reason in outcome.options if action == "drop"))
+                drops = open_drops.get(id(item), [reason for action, reason in outcome.options
+                                                  if action == "drop"])
+                flexible.append(tuple(ndp.CNT_DROP_BASE + reason for reason in drops))
         return fixed, flexible
 
     @staticmethod

@@ -26,12 +26,16 @@ class Traffic:
 
     A share of the connections hits the reset rule mid-stream, a share closes
     with an exact RST instead of FINs, and a share of the closed tuples
-    reconnects afterwards with new initial sequence numbers.
+    reconnects afterwards with new initial sequence numbers. Of those, a share
+    sends its first SYN while the old connection's packets are still in the
+    block, right behind its last packet or a few other packets later, where it
+    may meet the old connection's pins, and sends it again once the block is
+    quiet.
     """
 
     def __init__(self, rng, flows, v6_share=0.3, signature_share=0.2, max_payload=1400,
                  bad_share=0.02, bypass_share=0.02, block=True, reset_share=0.0, rst_share=0.0,
-                 reconnect_share=0.0):
+                 reconnect_share=0.0, early_share=0.0):
         self.rng = rng
         self.max_payload = max_payload
         self.signature_share = signature_share
@@ -40,9 +44,11 @@ class Traffic:
         self.reset_share = reset_share
         self.rst_share = rst_share
         self.reconnect_share = reconnect_share
+        self.early_share = early_share
         self.signatures = SIGNATURES if block else SIGNATURES[:-1]
         self.connections = []
         self.closed = []
+        self.early = []             # SYN frames sent behind their old connection
         for index in range(flows):
             v6 = rng.random() < v6_share
             client = v6_address(index + 1) if v6 else v4_address(index + 1, (10, 50, 0, 0))
@@ -52,9 +58,10 @@ class Traffic:
                                                rng.choice((80, 443, 8080)), ingress=(pair, pair + 1),
                                                v6=v6, rng=rng))
 
-    def script(self, connection, segments, kill=True):
+    def script(self, connection, segments, kill=True, resend_syn=False):
         rng = self.rng
-        steps = [lambda: [(connection.syn(), connection.port_of(0))],
+        first_syn = self.resend_syn if resend_syn else lambda connection: connection.syn()
+        steps = [lambda: [(first_syn(connection), connection.port_of(0))],
                  lambda: [(connection.synack(), connection.port_of(1))],
                  lambda: [(connection.ack(0), connection.port_of(0))]]
         # draw only for shares in use, so traffic without them keeps its seeds
@@ -72,7 +79,30 @@ class Traffic:
             steps.append(lambda: [(connection.ack(0), connection.port_of(0))])
         if self.reconnect_share and rng.random() < self.reconnect_share:
             self.closed.append(connection)
+            if self.early_share and rng.random() < self.early_share:
+                # right behind the last packet, or later among other connections' packets
+                early = lambda: [(self.early_syn(connection), connection.port_of(0))]
+                if rng.random() < 0.5:
+                    last = steps[-1]
+                    steps[-1] = lambda: last() + early()
+                else:
+                    steps.append(early)
         return steps
+
+    def early_syn(self, connection):
+        """The reconnection's SYN right behind the old connection's last packet."""
+        connection.seq[0] = self.rng.getrandbits(32)
+        connection.early = True
+        self.early.append(connection.syn())
+        return self.early[-1]
+
+    @staticmethod
+    def resend_syn(connection):
+        # another window keeps an IPv6 resend apart from the first SYN on egress
+        options = ([("MSS", 1460), ("WScale", connection.wscale[0])]
+                   if connection.wscale[0] is not None else [])
+        return connection.build(0, "S", options=options, seq=(connection.seq[0] - 1) & 0xFFFFFFFF,
+                                window=connection.window - 1)
 
     def segment(self, connection, end, kill=False):
         rng = self.rng
@@ -116,9 +146,14 @@ class Traffic:
         reused, self.closed = self.closed, []
         scripts = []
         for connection in reused:
-            connection.seq = [self.rng.getrandbits(32), self.rng.getrandbits(32)]
+            early = getattr(connection, "early", False)
+            if early:
+                connection.seq[1] = self.rng.getrandbits(32)
+                connection.early = False
+            else:
+                connection.seq = [self.rng.getrandbits(32), self.rng.getrandbits(32)]
             scripts.append(self.script(connection, self.rng.randrange(1, 2 * segments_per_flow),
-                                       kill=False))
+                                       kill=False, resend_syn=early))
         self.closed = []
         return self.interleave(scripts)
 
@@ -126,14 +161,24 @@ class Traffic:
 async def mixed_with_resets(test, traffic, segments_per_flow):
     """Resets race later packets, so the model takes the allowed set until every packet left."""
     model = test.bench.model
-    model.reset_races = True
+    model.reset_races = model.pin_races = True
     await test.send(traffic.frames(segments_per_flow))
     await test.drain()
     model.quiet()
     await test.send(traffic.reconnections(segments_per_flow // 2 + 1))
-    resets = sum(1 for item in test.env.scoreboard.outcomes if item.outcome.reason == frames.RSN_RULE)
-    free = sum(1 for item in test.env.scoreboard.outcomes if item.outcome.options)
+    scoreboard = test.env.scoreboard
+    resets = sum(1 for item in scoreboard.outcomes if item.outcome.reason == frames.RSN_RULE)
+    free = sum(1 for item in scoreboard.outcomes if item.outcome.options)
     test.logger.info(f"{resets} rule drops, {free} packets with a free outcome")
+    test.early_syns = traffic.early
+
+
+def early_syn_report(test):
+    """How many reconnecting SYNs behind their old connection were taken as new connections."""
+    left = {frame for frame, tdest, tuser, cycle in test.env.scoreboard.egress_frames if tdest == 0}
+    taken = sum(1 for frame in test.early_syns if frame in left)
+    test.logger.info(f"{len(test.early_syns)} SYNs behind their old connection: {taken} opened "
+                     f"the new connection, {len(test.early_syns) - taken} met its pins (CLOSED)")
 
 
 @pyuvm.test()
@@ -143,8 +188,12 @@ class RandomMixedTest(NdpTest):
 
     async def body(self):
         traffic = Traffic(random.Random(self.seed), 24 if SMALL else 64, reset_share=0.15,
-                          rst_share=0.15, reconnect_share=0.4)
+                          rst_share=0.15, reconnect_share=0.4, early_share=0.5)
         await mixed_with_resets(self, traffic, 8)
+
+    async def check(self):
+        early_syn_report(self)
+        await super().check()
 
 
 @pyuvm.test()
@@ -156,8 +205,12 @@ class RandomV6Test(NdpTest):
     async def body(self):
         traffic = Traffic(random.Random(self.seed), 16 if SMALL else 48, v6_share=0.8,
                           signature_share=0.4, max_payload=2000, reset_share=0.2, rst_share=0.15,
-                          reconnect_share=0.4)
+                          reconnect_share=0.4, early_share=0.5)
         await mixed_with_resets(self, traffic, 6)
+
+    async def check(self):
+        early_syn_report(self)
+        await super().check()
 
 
 @pyuvm.test()
