@@ -734,6 +734,63 @@ class PickupDropThenResetTest(RaceTest):
             await self.drain()
 
 
+# A RECONNECTING SYN AGAINST THE OLD CONNECTION'S PINS
+
+@pyuvm.test()
+class ReconnectPinRaceTest(RaceTest):
+    """A connection ends with an exact RST and its tuple reconnects with a SYN sent a row of
+    delays after the RST. The SYN opens the new connection only when it holds the entry's
+    only pin, else it is dropped as CLOSED, and it is sent again once the block is quiet.
+    Either way the new connection then runs, and the delays must reach both outcomes."""
+
+    delays = (0, 10, 20, 40, 60, 80, 100, 150, 200, 300, 500, 800, 1200)
+
+    async def body(self):
+        bench = self.bench
+        model = bench.model
+        model.pin_races = True
+        connections = [Connection(f"10.96.{index}.1", f"10.96.{index}.2", 46600 + index, 80)
+                       for index in range(len(self.delays))]
+        for connection in connections:
+            await self.send(connection.handshake() + [(connection.data(0, digits(300)), 0),
+                                                      (connection.data(1, digits(200, 1)), 1),
+                                                      (connection.ack(0), 0)])
+        await self.drain()
+        model.quiet()
+
+        self.first_syns = []
+        for connection, delay in zip(connections, self.delays):
+            await self.send([(connection.rst(0), 0)])
+            await bench.rx.wait()
+            await ClockCycles(cocotb.top.clk, delay)
+            connection.seq = [(connection.seq[0] + 0x10000000) & 0xFFFFFFFF, connection.seq[1]]
+            syn = connection.syn()
+            self.first_syns.append(syn)
+            await self.send([(syn, 0)])
+            await self.drain()
+        model.quiet()
+
+        # the sender's resend, with another window so that it differs from the first SYN
+        for connection in connections:
+            resend = connection.build(0, "S", options=[("MSS", 1460), ("WScale", 7)],
+                                      seq=(connection.seq[0] - 1) & 0xFFFFFFFF,
+                                      window=connection.window - 1)
+            connection.seq[1] = (connection.seq[1] + 0x10000000) & 0xFFFFFFFF
+            await self.send([(resend, 0), (connection.synack(), 1), (connection.ack(0), 0),
+                             (connection.data(0, b"an attack on the new connection"), 0),
+                             (connection.ack(1), 1)])
+        await self.drain()
+
+    async def check(self):
+        opened = [delay for delay, syn in zip(self.delays, self.first_syns) if self.egress_cycles(syn)]
+        self.logger.info(f"the first SYN opened the new connection at delays {opened}, "
+                         f"met the old pins at the others")
+        await super().check()
+        if not opened or len(opened) == len(self.delays):
+            raise TestFailure(f"the first SYN opened {len(opened)} of {len(self.delays)} new "
+                              f"connections: the delays did not reach both outcomes")
+
+
 # D10 TO D12: TABLE SWAP UNDER TRAFFIC
 
 class SwapRaceTest(RaceTest):

@@ -4,7 +4,7 @@ import cocotb
 import pyuvm
 from cocotb.triggers import ClockCycles, RisingEdge
 
-from model import frames
+from model import frames, ndp
 from tb import regs
 from tb.env import SMALL, NdpTest, TestFailure, new_model
 from tb.traffic import Connection, udp_frame, v4_address, v6_address
@@ -211,6 +211,85 @@ class RandomV6Test(NdpTest):
     async def check(self):
         early_syn_report(self)
         await super().check()
+
+
+@pyuvm.test()
+class IdlePinsTest(NdpTest):
+    """No register shows the pin counts. A pinned way is skipped by the aging sweep, so once
+    the block is idle after random traffic with resets, races and reconnections, and held
+    segments released, covered and freed by a close, a sweep with short timeouts must
+    retire every way of the table."""
+
+    seed = 31
+    watchdog_cycles = 1500000
+    prescale = 15
+    timeout = 2
+    interval = 8
+
+    async def body(self):
+        bench = self.bench
+        model = bench.model
+        traffic = Traffic(random.Random(self.seed), 16 if SMALL else 32, reset_share=0.2,
+                          rst_share=0.2, reconnect_share=0.4, early_share=0.5)
+        await mixed_with_resets(self, traffic, 6)
+        await self.drain()
+        model.quiet()
+        await self.held_cases()
+        await self.drain()
+        model.quiet()
+
+        # a short-timeout sweep over the idle table
+        config = model.config
+        config.time_prescale, config.sweep_interval = self.prescale, self.interval
+        config.timeout_est = config.timeout_syn = config.timeout_closed = self.timeout
+        for register in (regs.TIMEOUT_EST, regs.TIMEOUT_SYN, regs.TIMEOUT_CLOSED):
+            await bench.write(register, self.timeout)
+        await bench.write(regs.TIME_PRESCALE, self.prescale)
+        await bench.write(regs.SWEEP_INTERVAL, self.interval)
+        ways = len(model.flows)
+        start = bench.cycle
+        retired = 0
+        while retired < ways and bench.cycle - start < 40000:
+            await ClockCycles(cocotb.top.clk, 2000)
+            retired = (await bench.counters())[ndp.CNT_AGED]
+        await bench.write(regs.SWEEP_INTERVAL, 0)
+        swept, unsure = model.sweep()
+        self.logger.info(f"{retired} of {ways} ways retired by the sweep in {bench.cycle - start} "
+                         f"cycles")
+        if unsure or len(swept) != ways:
+            raise TestFailure(f"model retires {len(swept)} of {ways} ways, {len(unsure)} unsure")
+        if retired != ways:
+            raise TestFailure(f"the sweep retired {retired} of {ways} idle ways: the others hold "
+                              f"a pin")
+
+    async def held_cases(self):
+        """A held segment released by its gap filler, one covered by a coalesced resend, and one
+        freed when an exact RST closes its flow."""
+        rng = random.Random(self.seed + 1)
+        cases = [Connection(v4_address(index + 1, (10, 97, 0, 0)), v4_address(index + 1, (10, 98, 0, 0)),
+                            47000 + index, 80, rng=rng) for index in range(3)]
+        for connection in cases:
+            await self.send(connection.handshake())
+        await self.drain()
+        released, covered = cases[:2]
+        frames_out = []
+        for connection in cases:
+            base = connection.seq[0]
+            first, second = text(rng, 300), text(rng, 400)
+            frames_out.append((connection.build(0, "PA", payload=second, seq=(base + 300) & 0xFFFFFFFF),
+                               connection.port_of(0)))
+            if connection is released:
+                frames_out.append((connection.data(0, first), connection.port_of(0)))
+                connection._next(0, len(second))
+            elif connection is covered:
+                frames_out.append((connection.data(0, first + second), connection.port_of(0)))
+            else:
+                frames_out.append((connection.rst(0), connection.port_of(0)))
+        await self.send(frames_out)
+
+        # an ACK may be classed ahead of a released segment, so it waits for the release
+        await self.drain()
+        await self.send([(connection.ack(1), connection.port_of(1)) for connection in (released, covered)])
 
 
 @pyuvm.test()
