@@ -119,8 +119,10 @@ Top-level tests
        byte for byte against scapy and dissected by tshark (sequence,
        acknowledgment, ports, checksums), back to back and counted (R3)
    * - ``test_rst_basic.RstPickupFallbackTest``
-     - a picked-up flow reset by its first segment: no end is valid, so the
-       RSTs carry that segment's sequence and ACK numbers
+     - a picked-up flow reset by its first segment: the offending end is
+       loaded from the N its job carries, which is the segment's own
+       sequence, and the reverse end is not valid, so the RSTs carry that
+       segment's sequence and ACK numbers
    * - ``test_rst_basic.RstBurstTest``
      - six reset verdicts at once against a slow egress sink, more than the
        request queue holds, on IPv4 with two VLAN tags and on IPv6
@@ -256,7 +258,14 @@ Top-level tests
        RSTs and reconnections on the same tuples, against the model and
        Python's re on the streams rebuilt from egress; where a reset verdict
        races later packets the scoreboard takes the set of outcomes the
-       specification allows
+       specification allows. Half of the reconnections send their first SYN
+       while the old connection is still in the block and send it again once
+       the block is quiet
+   * - ``test_traffic.IdlePinsTest``
+     - random traffic with resets and early reconnections, then held
+       segments released, covered and freed by a close; once the block is
+       idle an aging sweep with short timeouts retires every way of the
+       table, which it would skip for a way left pinned
    * - ``test_traffic.BackpressureTest``
      - random backpressure on every port
    * - ``test_traffic.ResetMidTrafficTest``
@@ -323,8 +332,12 @@ Top-level tests
        keeps its state (D5)
    * - ``test_races.CoalescedOverHeldTest``
      - a coalesced resend that is in order but overlaps a held segment leaves
-       at once, and with 9,000-byte segments the lost first one's resend is
-       not refused by the per-flow cap (D7)
+       at once and the held one is freed as ``OVERLAP``; with 9,000-byte
+       segments the entry's held cells stop at 220, so the seventh is
+       refused with ``OOO_TABLE`` (small build: the pool refuses the fourth
+       to seventh with ``OOO_POOL``), the lost first one's resend is not
+       refused by the per-flow cap and releases the held ones in order, and
+       the refused ones are sent again (D7)
    * - ``test_races.HeldTimeoutReleaseTest``
      - a gap filler at 17 delays around the hold timeout of the held segment
        after it: the held segment leaves at most once and after its filler,
@@ -332,7 +345,14 @@ Top-level tests
        both outcomes (D8)
    * - ``test_races.PickupDropThenResetTest``
      - a flow picked up by a segment dropped by a rule and reset by the next:
-       the RSTs carry the dropped segment's sequence, IPv4 and IPv6 (D9)
+       the dropped segment's verdict loads the end from the N its job
+       carries, so the RSTs carry the dropped segment's sequence, IPv4 and
+       IPv6 (D9)
+   * - ``test_races.ReconnectPinRaceTest``
+     - a reconnecting SYN sent at 13 delays from 0 to 1,200 cycles after the
+       old connection's exact RST: it opens the new connection or meets the
+       old pins and is dropped as ``CLOSED``, its resend then opens it, and
+       the delays reach both outcomes
    * - ``test_races.SwapMidPacketTest``
      - a swap pause early in an 8,000-byte packet that continues a signature:
        the packet restarts from the new start state with a restart alert,
@@ -364,7 +384,17 @@ finding one choice per free outcome that explains every counter.
    * - a packet of a flow after its reset verdict, until the flow is quiet
      - ``CLOSED``, or its own class; a verdict of the reverse direction
        forwarded or dropped with ``RESET_FLOW``, one of the reset
-       direction dropped with ``RESET_FLOW`` or ``BLOCKED``
+       direction dropped with ``RESET_FLOW`` or ``BLOCKED``. The packets
+       that met the closed flow are the last ones in arrival order, so a
+       packet that arrived before one that left was not ``CLOSED``
+   * - a reconnecting SYN on a closed flow while packets of the old
+       connection may still be in the block
+     - forwarded as a new connection, or ``CLOSED``
+   * - a lookup while the flow's fill may still be in flight (no packet of
+       the flow has left since the model's fill), in a set that has had
+       more than four flows since the table clear, or with the aging sweep
+       running
+     - counted as a hit or as a miss
    * - an earlier packet of the reverse direction that has not left at the
        reset verdict
      - its own outcome, or ``RESET_FLOW``
@@ -376,16 +406,22 @@ finding one choice per free outcome that explains every counter.
    * - a held segment freed by ``TIMEOUT_HOLD``
      - dropped with ``OOO_TABLE`` or ``OOO_POOL``
    * - a held segment freed when its flow closes
-     - dropped with ``CLOSED`` or ``OOO_TABLE``
+     - dropped with ``CLOSED`` or ``OOO_TABLE``, and also ``RESET_FLOW``
+       for the head that a reset verdict's own job marked for release
    * - a segment of a direction whose released segments have not re-entered
      - counted in counter 57 or not
    * - an error response on a read burst
      - counter 56 counts it once or once a beat
 
-Reconnections in random traffic are sent after every earlier packet has
-left, so the SYN holds the entry's only pin. The sweep and the hold timeout
-are checked only outside a window of one tick either side of the timeout
-plus one sweep pass.
+The sweep and the hold timeout are checked only outside a window of one
+tick either side of the timeout plus one sweep pass.
+
+We take every TCP segment that reaches the flow lookup to count once, as a
+hit or as a miss, and a released segment's re-entry not to count. The first
+packet of an unknown flow is a miss. Generated RSTs are compared byte for
+byte with the frame that the specification's fields give, and tshark reads
+each of those fields back.
+
 Load
 ----
 
