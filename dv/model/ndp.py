@@ -595,7 +595,6 @@ class Model:
         outcome.action = "host" if self.config.host(reason) else "drop"
         outcome.reason = reason
         outcome.port = held.seg.port
-        outcome.covered_by_job = True
         self._count(outcome)
 
     def _free_closed(self, flow, outcome, direction):
