@@ -254,7 +254,8 @@ class Scoreboard(uvm_component):
         The reset-flow write lands in ndp_tcp at one point of the flow's arrival
         order: every packet before it meets the open context and every later one
         meets the closed flow. A packet that arrived before one that left was
-        therefore not dropped as CLOSED.
+        therefore not dropped as CLOSED, and every packet after one that can only
+        have been dropped as CLOSED was dropped as CLOSED too.
         """
         if getattr(self, "open_drops", None) is not None:
             return self.open_drops
@@ -267,18 +268,23 @@ class Scoreboard(uvm_component):
         for items in groups.values():
             items.sort(key=lambda item: item.index)
             left = [item for item in items if item.chosen is not None]
-            if not left:
-                continue
-            last = left[-1]
+            last = left[-1].index if left else -1
+            closed = False
             for item in items:
-                if item.index >= last.index or item.chosen is not None:
+                if item.chosen is not None:
                     continue
                 drops = [reason for action, reason in item.outcome.options
                          if action == "drop" and reason != frames.RSN_CLOSED]
-                self.open_drops[id(item)] = drops
-                if not drops:
-                    self.error(f"frame {item.index}: did not leave, so it met the closed flow, but "
-                               f"frame {last.index} of the flow came after it and left")
+                if item.index < last:
+                    self.open_drops[id(item)] = drops
+                    if not drops:
+                        self.error(f"frame {item.index}: did not leave, so it met the closed flow, "
+                                   f"but frame {last} of the flow came after it and left")
+                elif closed:
+                    self.open_drops[id(item)] = [frames.RSN_CLOSED]
+                elif not drops:
+                    # every later packet of the flow meets the closed flow too
+                    closed = True
         return self.open_drops
 
     # counters of outcomes the specification leaves free
