@@ -962,13 +962,16 @@ class Model:
 
         Every later packet may instead meet the closed flow, and a verdict of the
         reverse direction may be decided before or after the reset verdict.
-        Earlier reverse-direction packets that have not left are free the same way.
+        Earlier reverse-direction packets that have not left are free the same way,
+        a rule drop among them included, since a verdict decided after the reset
+        verdict is a RESET_FLOW drop.
         """
         flow.reset_race, flow.reset_dir = True, direction
         flow.races += 1
         for earlier in flow.recent:
+            may_change = earlier.action != "drop" or earlier.reason == RSN_RULE
             if (earlier.direction == (flow.key, 1 - direction) and not getattr(earlier, "left", False)
-                    and earlier.action != "drop" and earlier.options is None):
+                    and may_change and earlier.options is None):
                 self._uncount(earlier)
                 earlier.options = [(earlier.action, earlier.reason), ("drop", RSN_RESET_FLOW)]
                 outcome.loosened.append(earlier)
