@@ -25,6 +25,7 @@ COUNTERS = 60
 # out-of-order table
 OOO_SEGMENTS = 8                  # held segments a direction
 OOO_PIN_WAYS = 3                  # ways of a set that held segments may pin
+OOO_ENTRY_CELLS = 220             # held cells of one cache entry, a largest frame short of the cap
 
 # Choices the specification leaves open. The first reason of each tuple is the
 # model's prediction; the tests accept any of them.
@@ -208,6 +209,11 @@ class Flow:
     held: list = field(default_factory=lambda: [[], []])    # per direction, in sequence order
     released: list = field(default_factory=lambda: [[], []])
     release_base: list = field(default_factory=lambda: [0, 0])
+    since_fill: list = field(default_factory=list)   # outcomes since the model's last fill
+    fill_settled: bool = False                        # one of them has left
+    busy: bool = False                                # a packet since the block was last quiet
+    races: int = 0                                    # reset verdicts raced so far
+    evicted: bool = False                             # the testbench saw its write-back
 
     @property
     def flow_id(self):
@@ -304,8 +310,11 @@ class Model:
         self.taken_over = []        # (lost flow, key of the new flow)
         self.table_error = False
         self.reset_races = False    # True: later packets of a reset flow take the allowed set
+        self.pin_races = False      # True: a SYN on a closed busy flow may meet its pins
         self.settled = []           # held outcomes settled outside process()
         self.retired = []
+        self.lookups_free = 0       # lookups that may count as a hit or as a miss
+        self.set_keys = {}          # set -> keys installed since the last table clear
 
     # table and image commands
     def table_clear(self):
@@ -313,6 +322,7 @@ class Model:
         self.flows.clear()
         self.buckets.clear()
         self.cache.clear()
+        self.set_keys.clear()
         self.table_error = False
 
     def image_loaded(self, dfa):
@@ -333,6 +343,8 @@ class Model:
         self.config.start_state = 0
         self.dfa = None
         self.cache.clear()
+        self.set_keys.clear()
+        self.lookups_free = 0
 
     # TABLE ERRORS AND AGING
 
@@ -384,6 +396,7 @@ class Model:
         entries = self._set_of(flow)
         if flow in entries:
             entries.remove(flow)
+        flow.evicted = True
 
     # HELD SEGMENTS
 
@@ -465,23 +478,33 @@ class Model:
     def _segment(self, seg):
         flow = self.flows.get(seg.key)
         if flow is not None and not self.cached(flow) and self.table_error:
-            self.counters[CNT_MISS] += 1
+            self._count_lookup(flow, False)
             return self._full(seg, self.bucket_of(seg.key))
         if flow is not None:
             self._touch(flow)
             flow.last_cycle = self.time_source()
             self._reentry_race(seg, flow)
             racing = flow.reset_race
+            pinned = self.pin_races and flow.busy
+            flow.busy = True
             outcome = self._settle(seg, flow, self._tcp(seg, flow, "hit"))
+            if getattr(seg, "new_connection", False) and pinned:
+                # the old connection's packets may still pin the entry
+                outcome.options = [(outcome.action, outcome.reason), ("drop", RSN_CLOSED)]
+            racing = racing and flow.reset_race
             if racing and outcome.options is None and outcome.action != "held":
                 outcome.options = [(outcome.action, outcome.reason), ("drop", RSN_CLOSED)]
                 if outcome.action == "drop" and outcome.reason == RSN_CLOSED:
                     outcome.options = None
+            if racing and outcome.options and ("drop", RSN_CLOSED) in outcome.options:
+                outcome.closed_group = (flow.key, flow.races)
             if self.reset_races:
                 flow.recent = [earlier for earlier in flow.recent
                                if not getattr(earlier, "left", False)] + [outcome]
+            if not flow.fill_settled:
+                flow.since_fill.append(outcome)
             return outcome
-        self.counters[CNT_MISS] += 1
+        self._count_lookup(None, False)
         bucket = self.bucket_of(seg.key)
         ways = self.buckets.setdefault(bucket, [None] * 4)
         syn = seg.has(TCP_SYN) and not seg.has(TCP_ACK)
@@ -499,14 +522,18 @@ class Model:
         flow = Flow(key=seg.key, bucket=bucket, way=way, last_seen=self.clock,
                     state=FS_SYN_ONLY if syn else FS_ESTABLISHED)
         flow.last_cycle = self.time_source()
+        flow.busy = True
         flow.scan = [self._fresh_scan(), self._fresh_scan()]
         ways[way] = flow
         self.flows[seg.key] = flow
         self._install(flow)
         if syn:
-            return self._settle(seg, flow, self._tcp(seg, flow, "new"))
-        flow.scan[0].restarted = flow.scan[1].restarted = True
-        return self._settle(seg, flow, self._tcp(seg, flow, "pickup"))
+            outcome = self._settle(seg, flow, self._tcp(seg, flow, "new"))
+        else:
+            flow.scan[0].restarted = flow.scan[1].restarted = True
+            outcome = self._settle(seg, flow, self._tcp(seg, flow, "pickup"))
+        flow.since_fill.append(outcome)
+        return outcome
 
     def _full(self, seg, bucket):
         if self.config.fail_closed:
@@ -527,34 +554,61 @@ class Model:
         if waiting and carries and seq_lt(flow.release_base[direction], seg.seq):
             self.flexible.append((CNT_HELD, None))
 
-    # re-entry of held heads, and the freeing of a closed flow's held segments
+    # release and cover of held heads, and the freeing of a closed flow's held segments
     def _settle(self, seg, flow, outcome):
         direction = seg.dir
         first = True
-        while flow.state != FS_CLOSED and not getattr(outcome, "reset", False):
+        while flow.state != FS_CLOSED or getattr(outcome, "reset", False):
             side = flow.held[direction]
-            if not side or not release_due(side[0].span[0], flow.tcp[direction].nxt):
+            nxt = flow.tcp[direction].nxt
+            if not side or not release_due(side[0].span[0], nxt):
                 break
             if first:
-                flow.release_base[direction] = flow.tcp[direction].nxt
+                flow.release_base[direction] = nxt
                 first = False
+
+            # a job that moved N past a held start covers that segment
+            if seq_lt(side[0].span[0], nxt):
+                held = side.pop(0)
+                self._cover(held)
+                outcome.released.append(held.outcome)
+                continue
+            if flow.state == FS_CLOSED or getattr(outcome, "reset", False):
+                break
+
             held = side.pop(0)
             flow.released[direction].append(held.outcome)
             result = self._tcp(held.seg, flow, "reentry")
             if result.action == "held":
-                # still beyond N after all; it keeps its place
-                side.insert(0, held)
-                break
+                # a segment is never held twice
+                result = self._reject(held.seg, RSN_OOO_TABLE, flow)
             self._copy_into(held.outcome, result)
             self._count(held.outcome)
             outcome.released.append(held.outcome)
         if flow.state == FS_CLOSED:
-            for side in flow.held:
-                for held in side:
-                    self._settle_drop(held.outcome, CLOSE_FREE_REASONS)
-                    outcome.released.append(held.outcome)
-                side.clear()
+            self._free_closed(flow, outcome, direction)
         return outcome
+
+    def _cover(self, held):
+        reason = RSN_RST_INEXACT if held.seg.has(TCP_RST) else RSN_OVERLAP
+        outcome = held.outcome
+        outcome.action = "host" if self.config.host(reason) else "drop"
+        outcome.reason = reason
+        outcome.port = held.seg.port
+        self._count(outcome)
+
+    def _free_closed(self, flow, outcome, direction):
+        # the head at N was marked by the job and may re-enter before the reset-flow write
+        marked = None
+        side = flow.held[direction]
+        if getattr(outcome, "reset", False) and side and side[0].span[0] == flow.tcp[direction].nxt:
+            marked = side[0]
+        for side in flow.held:
+            for held in side:
+                reasons = CLOSE_FREE_REASONS + ((RSN_RESET_FLOW,) if held is marked else ())
+                self._settle_drop(held.outcome, reasons)
+                outcome.released.append(held.outcome)
+            side.clear()
 
     @staticmethod
     def _copy_into(target, source):
@@ -578,15 +632,18 @@ class Model:
             outcome.options = [("host" if config.host(reason) else "drop", reason)
                                for reason in OOO_OVERLAP_REASONS]
             return outcome
-        if len(side) >= OOO_SEGMENTS:
-            return self._reject(seg, RSN_OOO_TABLE, flow)
         if not side and self.held_directions() >= config.ooo_directions:
             return self._reject(seg, RSN_OOO_TABLE, flow)
         if not any(flow.held):
             pinned = [entry for entry in self._set_of(flow) if any(entry.held)]
             if len(pinned) >= OOO_PIN_WAYS:
                 return self._reject(seg, RSN_OOO_TABLE, flow)
+        if len(side) >= OOO_SEGMENTS:
+            return self._reject(seg, RSN_OOO_TABLE, flow)
         cells = seg.cells
+        entry_cells = sum(held.cells for each in flow.held for held in each)
+        if entry_cells + cells > OOO_ENTRY_CELLS:
+            return self._reject(seg, RSN_OOO_TABLE, flow)
         if not pool_fits(self.held_cells(), cells, config.ooo_pool_cells):
             return self._reject(seg, RSN_OOO_POOL, flow)
         outcome = Outcome("held", RSN_NONE, seg.port, flow=flow, direction=(seg.key, seg.dir),
@@ -624,12 +681,39 @@ class Model:
         flow.last_seen = self.clock
         entries = self._set_of(flow)
         if flow in entries:
-            self.counters[CNT_HIT] += 1
+            self._count_lookup(flow, True)
             entries.remove(flow)
             entries.append(flow)
         else:
-            self.counters[CNT_MISS] += 1
+            self._count_lookup(flow, False)
             self._install(flow)
+
+    def _count_lookup(self, flow, hit):
+        """Counter 6 or 7 for one lookup, or a free count where the model cannot tell.
+
+        The first packet of an unknown flow always misses. Later packets of a
+        flow miss while its fill is in flight, and the model does not follow
+        fill timing, so a lookup is certain only once a packet of the flow since
+        its last fill has left. Eviction is certain only where the testbench saw
+        the write-back, and it cannot happen in a set that has had at most four
+        flows installed since the table clear. The aging sweep makes every known
+        flow uncertain.
+        """
+        if flow is None:
+            sure = True
+        elif flow.evicted and not hit:
+            sure = True
+        else:
+            crowded = len(self.set_keys.get(flow.bucket % self.config.cache_sets, ())) > 4
+            if not flow.fill_settled and any(getattr(outcome, "left", False)
+                                             for outcome in flow.since_fill):
+                flow.fill_settled, flow.since_fill = True, []
+            settled = flow.fill_settled
+            sure = settled and not crowded and not self.config.sweep_interval
+        if sure:
+            self.counters[CNT_HIT if hit else CNT_MISS] += 1
+        else:
+            self.lookups_free += 1
 
     def _install(self, flow):
         # only pins of held segments are modelled: other packets are taken as gone
@@ -639,6 +723,9 @@ class Model:
             syn_only = [entry for entry in unpinned if entry.state == FS_SYN_ONLY]
             entries.remove(syn_only[0] if syn_only else unpinned[0])
         entries.append(flow)
+        self.set_keys.setdefault(flow.bucket % self.config.cache_sets, set()).add(flow.key)
+        flow.since_fill, flow.fill_settled = [], False
+        flow.evicted = False
         rst_model.fill(flow)
 
     def _fresh_scan(self):
@@ -672,8 +759,17 @@ class Model:
                 td, to = flow.tcp[d], flow.tcp[o]
                 flow.state = FS_SYN_ONLY
                 rst_model.new_connection(flow)
+                seg.new_connection = True
+
+                # holding the only pin, the SYN comes after the reset-flow write
+                if flow.reset_race:
+                    flow.reset_race = False
+                    rst_model.close_race(flow)
             else:
                 return self._reject(seg, RSN_CLOSED, flow)
+
+        # the N a job carries to ndp_act, when its direction was synchronized before it
+        seg.carried_n = td.nxt if td.syn_seen else None
 
         # rule 2, RST
         if rst:
@@ -723,6 +819,7 @@ class Model:
         if not td.syn_seen:
             if flow.state == FS_ESTABLISHED:
                 td.nxt, td.syn_seen, td.port = seq, True, seg.port
+                seg.carried_n = seq
             else:
                 return self._reject(seg, RSN_OUT_WINDOW, flow)
 
@@ -865,12 +962,16 @@ class Model:
 
         Every later packet may instead meet the closed flow, and a verdict of the
         reverse direction may be decided before or after the reset verdict.
-        Earlier reverse-direction packets that have not left are free the same way.
+        Earlier reverse-direction packets that have not left are free the same way,
+        a rule drop among them included, since a verdict decided after the reset
+        verdict is a RESET_FLOW drop.
         """
         flow.reset_race, flow.reset_dir = True, direction
+        flow.races += 1
         for earlier in flow.recent:
+            may_change = earlier.action != "drop" or earlier.reason == RSN_RULE
             if (earlier.direction == (flow.key, 1 - direction) and not getattr(earlier, "left", False)
-                    and earlier.action != "drop" and earlier.options is None):
+                    and may_change and earlier.options is None):
                 self._uncount(earlier)
                 earlier.options = [(earlier.action, earlier.reason), ("drop", RSN_RESET_FLOW)]
                 outcome.loosened.append(earlier)
@@ -908,6 +1009,7 @@ class Model:
                 flow.state = FS_CLOSED
             rst_model.close_race(flow)
             flow.recent = []
+            flow.busy = False
 
     def _scan(self, seg, scan, kind, flow_id, direction, job_seq, rec_slot=None):
         fin = 1 if seg.has(TCP_FIN) else 0

@@ -9,7 +9,7 @@ from cocotb.triggers import ClockCycles, FallingEdge, Lock
 
 from model import dfa as dfa_model
 from model import frames, ndp
-from model.frames import RSN_OOO_TABLE
+from model.frames import RSN_OOO_POOL, RSN_OOO_TABLE
 from tb import regs
 from tb.dram import Fault
 from tb.env import (BUCKET_BASE, CACHE_SETS, CASES, CELLS, IMAGE_BASE, MSHRS, RECORD_BASE, SMALL,
@@ -133,6 +133,7 @@ class RaceTest(NdpTest):
         """Count a frame whose outcome the test hands in, as the model counts its own."""
         model = self.bench.model
         model.counters[ndp.CNT_RX] += 1
+        model.lookups_free += 1
         model._count(outcome)
         return outcome
 
@@ -557,17 +558,15 @@ class SweepRetireRaceTest(RaceTest):
 @pyuvm.test()
 class CoalescedOverHeldTest(RaceTest):
     """D7. (i) D lost, H after it held, and the sender resends D and H coalesced as one in-order
-    segment: it must be forwarded at once, not wait for the hold timeout. (ii) 9,000-byte
-    segments, S0 lost and S1-S7 held: S0's resend must not be refused by the per-flow cap.
-    The fix (an in-order segment frees the held segments it overlaps, and held cells per
-    entry stop one largest frame short of the cap, so S7 is refused and resent) is not yet
-    in the specification. The model has no out-of-order table, so the frames a held segment
-    ends as are not compared by reason counter."""
-
-    skipped_counters = (ndp.CNT_DROP_BASE + RSN_OOO_TABLE, 57)
+    segment: it must be forwarded at once, not wait for the hold timeout, and H is freed as
+    covered with OVERLAP. (ii) 9,000-byte segments, S0 lost and S1-S7 sent: held cells of
+    the entry stop at 220, so S7 is refused with OOO_TABLE (in the small build the 128-cell
+    pool refuses S4-S7 with OOO_POOL first). S0's resend must not be refused by the per-flow
+    cap, it releases the held segments in order, and the refused ones are sent again."""
 
     async def body(self):
         bench = self.bench
+        model = bench.model
         await self.set_timers(prescale=0xFFFF, hold=0xFFFF)
 
         # (i) coalesced resend over a held segment
@@ -594,26 +593,31 @@ class CoalescedOverHeldTest(RaceTest):
         second = Connection("10.90.1.1", "10.90.1.2", 46001, 80)
         await self.send(second.handshake() + [(second.ack(1), 1)])
         await self.drain()
+        start = second.seq[0]
         segments = [second.data(0, digits(9000, index)) for index in range(8)]
-        resend_last = second.build(0, "PA", payload=digits(9000, 7),
-                                   seq=(second.seq[0] - 9000) & 0xFFFFFFFF)
-        model = bench.model
-        outcomes = [model.process(frame, 0) for frame in segments[:7]]
-        refused = self.taken(ndp.Outcome("drop", RSN_OOO_TABLE, 0))
-        last = model.process(resend_last, 0)
-        for outcome in outcomes[1:]:
-            outcome.tracked = False
-        planned = [(segments[index], 0, False, outcomes[index]) for index in range(1, 7)]
-        planned.append((segments[7], 0, False, refused))
-        await self.send(planned)
+        await self.send([(frame, 0) for frame in segments[1:]])
+        await bench.rx.wait()
         await ClockCycles(cocotb.top.clk, 400)
         cells = await self.held_cells()
-        self.logger.info(f"{cells} cells held with S1-S7 sent")
-        await self.send([(segments[0], 0, False, outcomes[0])])
+        held_now = model.held_cells()
+        self.logger.info(f"{cells} cells held with S1-S7 sent, {held_now} by the model")
+        if cells != held_now:
+            raise TestFailure(f"{cells} cells held with S1-S7 sent, expected {held_now}")
+        await self.send([(segments[0], 0)])
         await self.wait_until(lambda: self.egress_cycles(segments[0]), 20000, "S0's resend on egress")
         await self.drain()
-        await self.send([(resend_last, 0, False, last), (second.ack(1), 1)])
-        self.jumbo = segments[:7] + [resend_last]
+
+        # the sender resends what the table refused, in order
+        refused = [index for index, item in enumerate(self.env.scoreboard.outcomes[-8:])
+                   if item.outcome.reason in (RSN_OOO_TABLE, RSN_OOO_POOL)]
+        expected = [7] if not SMALL else [4, 5, 6, 7]
+        if [index + 1 for index in refused] != expected:
+            raise TestFailure(f"the model refuses S{[index + 1 for index in refused]}, "
+                              f"expected S{expected}")
+        resends = [second.build(0, "PA", payload=digits(9000, index),
+                                seq=(start + 9000 * index) & 0xFFFFFFFF) for index in expected]
+        await self.send([(frame, 0) for frame in resends] + [(second.ack(1), 1)])
+        self.jumbo = segments[:7] + resends
 
     async def check(self):
         self.check_order(self.jumbo, "the jumbo flow")
@@ -654,6 +658,7 @@ class HeldTimeoutReleaseTest(RaceTest):
             optional = ndp.Outcome("forward", 0, 1)
             optional.segment = frames.decode(first_copy).segment
             model.counters[ndp.CNT_RX] += 1
+            model.counters[ndp.CNT_HIT] += 1
             await self.send([(first_copy, 0, False, optional)])
             if index == 0:
                 await ClockCycles(cocotb.top.clk, 100)
@@ -707,28 +712,83 @@ class HeldTimeoutReleaseTest(RaceTest):
 @pyuvm.test()
 class PickupDropThenResetTest(RaceTest):
     """D9. A flow is picked up midstream by S1, which a drop rule drops, and S2 hits a reset
-    rule. The RST to the receiver must carry S1's sequence, the receiver's next expected
-    byte, so that an RFC 5961 receiver accepts it. The fix (carry N from before the segment
-    and use it as the end at a direction's first verdict after a fill) is not yet in the
-    specification, so the expected RSTs are the model's with that end put in by the test."""
+    rule. S1's verdict loads the direction's end from the N its job carries, S1's own
+    sequence, and the rule drop leaves it there, so the RST to the receiver carries the
+    receiver's next expected byte and an RFC 5961 receiver accepts it."""
 
     async def body(self):
-        model = self.bench.model
         for index, v6 in enumerate((False, True)):
             addresses = ("2001:db8::91", "2001:db8::92") if v6 else ("10.92.0.1", "10.92.0.2")
             connection = Connection(*addresses, 46200 + index, 80, v6=v6)
             receiver_next = connection.seq[0]
             dropped = connection.data(0, b"xx evil42x yy")
             reset = connection.data(0, b"then KILL\x00 here")
-            first = model.process(dropped, 0)
-            second = model.process(reset, 0)
+            await self.send([(dropped, 0), (reset, 0)])
+            first, second = [item.outcome for item in self.env.scoreboard.outcomes[-2:]]
             if first.reason != frames.RSN_RULE or not second.rsts:
                 raise TestFailure("model does not drop S1 by rule and reset on S2")
             to_receiver, to_sender = second.rsts
-            to_receiver.seq = receiver_next
-            to_sender.ack = receiver_next
-            await self.send([(dropped, 0, False, first), (reset, 0, False, second)])
+            if (to_receiver.seq, to_sender.ack) != (receiver_next, receiver_next):
+                raise TestFailure(f"model RSTs carry {to_receiver.seq:#010x}, expected the "
+                                  f"dropped segment's {receiver_next:#010x}")
             await self.drain()
+
+
+# A RECONNECTING SYN AGAINST THE OLD CONNECTION'S PINS
+
+@pyuvm.test()
+class ReconnectPinRaceTest(RaceTest):
+    """A connection ends with an exact RST and its tuple reconnects with a SYN sent a row of
+    delays after the RST. The SYN opens the new connection only when it holds the entry's
+    only pin, else it is dropped as CLOSED, and it is sent again once the block is quiet.
+    Either way the new connection then runs, and the delays must reach both outcomes."""
+
+    delays = (0, 10, 20, 40, 60, 80, 100, 150, 200, 300, 500, 800, 1200)
+
+    async def body(self):
+        bench = self.bench
+        model = bench.model
+        model.pin_races = True
+        connections = [Connection(f"10.96.{index}.1", f"10.96.{index}.2", 46600 + index, 80)
+                       for index in range(len(self.delays))]
+        for connection in connections:
+            await self.send(connection.handshake() + [(connection.data(0, digits(300)), 0),
+                                                      (connection.data(1, digits(200, 1)), 1),
+                                                      (connection.ack(0), 0)])
+        await self.drain()
+        model.quiet()
+
+        self.first_syns = []
+        for connection, delay in zip(connections, self.delays):
+            await self.send([(connection.rst(0), 0)])
+            await bench.rx.wait()
+            await ClockCycles(cocotb.top.clk, delay)
+            connection.seq = [(connection.seq[0] + 0x10000000) & 0xFFFFFFFF, connection.seq[1]]
+            syn = connection.syn()
+            self.first_syns.append(syn)
+            await self.send([(syn, 0)])
+            await self.drain()
+        model.quiet()
+
+        # the sender's resend, with another window so that it differs from the first SYN
+        for connection in connections:
+            resend = connection.build(0, "S", options=[("MSS", 1460), ("WScale", 7)],
+                                      seq=(connection.seq[0] - 1) & 0xFFFFFFFF,
+                                      window=connection.window - 1)
+            connection.seq[1] = (connection.seq[1] + 0x10000000) & 0xFFFFFFFF
+            await self.send([(resend, 0), (connection.synack(), 1), (connection.ack(0), 0),
+                             (connection.data(0, b"an attack on the new connection"), 0),
+                             (connection.ack(1), 1)])
+        await self.drain()
+
+    async def check(self):
+        opened = [delay for delay, syn in zip(self.delays, self.first_syns) if self.egress_cycles(syn)]
+        self.logger.info(f"the first SYN opened the new connection at delays {opened}, "
+                         f"met the old pins at the others")
+        await super().check()
+        if not opened or len(opened) == len(self.delays):
+            raise TestFailure(f"the first SYN opened {len(opened)} of {len(self.delays)} new "
+                              f"connections: the delays did not reach both outcomes")
 
 
 # D10 TO D12: TABLE SWAP UNDER TRAFFIC
