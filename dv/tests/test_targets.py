@@ -250,7 +250,6 @@ class TargetTest(NdpTest):
         run_wall = time.monotonic()
         await TimedSequence("imix", entries, self.bench).start(self.env.sequencer)
         await self.bench.rx.wait()
-        self.ingress_end = self.bench.cycle
         await self.drain()
         self.monitor.running = False
         self.poller.running = False
@@ -312,7 +311,8 @@ class TargetTest(NdpTest):
             f"{monitor.stalls} ingress stall cycles, "
             f"{self.delta[ndp.CNT_TX]} forwarded, {self.dropped()} dropped")
         self.logger.info(
-            f"imix: misses {self.delta[ndp.CNT_MISS]}, hits {self.delta[ndp.CNT_HIT]}, misses in "
+            f"imix: DRAM read latency {self.bench.dram.read_if.latency} cycles, misses "
+            f"{self.delta[ndp.CNT_MISS]}, hits {self.delta[ndp.CNT_HIT]}, misses in "
             f"flight max {monitor.in_flight_max} mean {monitor.in_flight_sum / cycles:.2f}, "
             f"packet buffer high-water {CELLS - self.poller.lowest} of {CELLS} cells "
             f"({self.poller.samples} samples), ingress to last egress beat max "
