@@ -298,6 +298,12 @@ Top-level tests
        engine and the dispatcher's queue depth.
    * - ``test_traffic.LatencyTest``
      - an in-order cached 1,460-byte segment within payload + 96 cycles
+   * - ``test_targets.ImixLineRateTest``
+     - the line-rate IMIX target of each build (see Targets)
+   * - ``test_targets.RandomSynLineRateTest``
+     - 30% random-tuple SYNs among the line-rate IMIX (see Targets)
+   * - ``test_targets.CachedLatencyTest``
+     - the latency target, timed from the port handshakes (see Targets)
    * - ``test_races.FailedMissOrderTest``
      - ten packets parked on a miss whose record read returns SLVERR, and more
        packets of the flow arriving as the parked ones go untracked: the
@@ -403,13 +409,229 @@ a service period to its release. We use these definitions:
   the packet buffer, so any drop is a fault.
 * A light flow sends a short segment and its ACK now and then. The load
   test has 32 (small: 8) of them.
-* The IMIX of the line-rate targets is 7 parts of 60-byte frames, 4 parts
-  of 590-byte frames and 1 part of 1,514-byte frames, by frame count.
 
 The specification does not say which free engine takes a direction after it
 yields. With one ready FIFO and equal service periods a direction can come
 back to the same engine every time, so we check the quantum per service
 period and not that a direction moves between engines.
+
+Targets
+-------
+
+The performance targets of the requirements run as top-level tests in
+``dv/tests/test_targets.py`` and ``dv/tests/test_swap.py``. Each fails when
+its figure is missed, and logs its figures in lines starting with
+``imix:``, ``engine load:``, ``queue depth:`` or ``latency:``, which
+``dv/run.py`` repeats above its results.
+
+Traffic
+~~~~~~~
+
+The IMIX is the simple IMIX of 7, 4 and 1 parts by frame count, with the
+IP packets sized for whole TCP payloads. Frames are untagged IPv4 without
+options, and every group of twelve is shuffled. The swap tests use the same
+sizes and parts.
+
+.. list-table::
+   :header-rows: 1
+
+   * - TCP payload
+     - frame without FCS
+     - beats
+     - parts
+     - sent by
+   * - 6 bytes
+     - 60 bytes
+     - 1
+     - 7
+     - light flows, and the ACKs of the backlogged flows' receivers
+   * - 540 bytes
+     - 594 bytes
+     - 10
+     - 4
+     - backlogged flows
+   * - 1,460 bytes
+     - 1,514 bytes
+     - 24
+     - 1
+     - backlogged flows
+
+The ingress port carries 512 bits a cycle at 400 MHz (204.8 Gb/s), so a
+line rate is set by when frames start. Each frame takes its length plus 24
+bytes (preamble and start delimiter, FCS, inter-frame gap) of wire time at
+the line rate. A frame may start once the wire time of every earlier frame
+has passed, and its beats then follow back to back, as from a MAC that
+passes on whole frames. On average the IMIX frame takes 383.2 bytes of wire
+time and 5.92 beats, which gives:
+
+.. list-table::
+   :header-rows: 1
+
+   * - line rate
+     - wire bytes a cycle
+     - a frame every
+     - cycles with a beat
+     - frames without overhead
+   * - 50 Gb/s (large build)
+     - 15.6
+     - 24.5 cycles
+     - 24%
+     - 46.9 Gb/s
+   * - 10 Gb/s (small build)
+     - 3.125
+     - 122.6 cycles
+     - 4.8%
+     - 9.4 Gb/s
+
+The large build runs 1,024 flows, 32 of them backlogged, and the small
+build 256 flows, 8 of them backlogged. Every flow opens with a handshake at
+the full ingress rate before the run, and all payload bytes are digits,
+which match no rule of ``rules_basic.txt``.
+
+* A backlogged flow is a greedy sender. It always has a full segment
+  waiting, so the line and not the flow sets its rate. The backlogged flows
+  take turns in trains of four segments and send every 594 and 1,514-byte
+  frame, without waiting for ACKs. After each train the receiver's ACK
+  takes one of the next 60-byte frames, with an even chance each frame.
+* A light flow sends 6-byte segments from either end, each acknowledging
+  the other end. The 60-byte frames that no ACK takes go to light flows
+  picked at random.
+
+At 50 Gb/s each backlogged flow gets about 1.3 Gb/s of payload, well below
+the 3.2 Gb/s of one engine, so its direction queues only behind its own
+train. A backlog that lasts a whole run needs more than the engines scan,
+and ``test_load.LoadSpreadTest`` shows it at the full ingress rate.
+
+``BUCKET_LOG2`` is 12 in both builds, so the table holds 16,384 flows
+against 4,096 cache entries (small build: 1,024). The light flows are
+placed by the model's hash eight to a cache set, at most two to a bucket
+(124 sets in the large build, 31 in the small one). Each of those sets then
+holds twice as many flows as it has ways, and about a quarter of all
+segments miss. The backlogged flows each have a set of their own and stay
+cached. DRAM answers every read after 40 cycles, and no port applies
+backpressure.
+
+A drop by policy is a frame refused by a class whose outcome a register
+chooses (``CLASS_HOST``, ``POLICY``) or by a rule action (``RULE``,
+``BLOCKED``, ``RESET_FLOW``). The target traffic contains none, so every
+frame of a run must be forwarded. The model predicts each frame before the
+run, and the test fails unless it forwards all of them, in order. A frame
+that never leaves, any drop counter, and any cycle in which the ingress
+port holds ``s_axis_rx_tready`` low at the line rate count as a miss of the
+target, since a MAC cannot wait.
+
+Checks
+~~~~~~
+
+* ``test_targets.ImixLineRateTest`` sends 200,000 cycles of the IMIX at
+  the build's line rate. It passes when the scoreboard and the RST checker
+  find no error (the four invariants, alerts, counters, and ``FREE_CELLS``
+  once idle), counter 1 advances by the number of frames sent while the
+  drop and host counters stay, the ingress never stalls, the test's own
+  monitor never sees two engines hold one direction, and at least one
+  lookup misses. It reports the figures below.
+* ``test_targets.RandomSynLineRateTest`` sends the same mix for 60,000
+  cycles with 30% of the frames replaced by SYNs of random tuples. Every
+  flow shares its bucket with one other flow and its cache set with three,
+  and ``BUCKET_LOG2`` is 11 (small build: 9), so two buckets share each
+  set. SYN tuples are drawn only among those that hash to a bucket of an
+  established flow, so SYN-only ways fill every such bucket, leave the
+  cache and are taken over. An eighth of the light flows stay quiet during
+  the run and carry the signature ``attack`` across it (``att`` before,
+  ``ack`` after). On top of the checks above, the test fails on any restart
+  alert (a flow that lost its context is picked up as a flagged restart),
+  on a quiet flow without its match, and when the model takes over a way
+  that is not SYN-only.
+* ``test_targets.CachedLatencyTest`` sends an in-order 1,460-byte segment
+  (24 beats) of a cached flow into an idle block three times. Counters 6
+  and 7 must show a hit for each. A monitor times each from the handshake
+  of its last ingress beat to the handshake of its first egress beat, and
+  the longest must not exceed 1,460 + 96 = 1,556 cycles.
+  ``test_traffic.LatencyTest`` takes the same segment from the times the
+  stream models report, assuming the egress beats leave back to back. It
+  reads 1,539 cycles where the handshakes give 1,534, so it errs on the
+  safe side.
+* ``test_swap.SwapPauseCachedTest`` and ``SwapPauseRandomSynTest`` load a
+  4,096-state image under the IMIX at line rate, without and with 30%
+  random-tuple SYNs competing for DRAM reads (``BUCKET_LOG2`` 12), and
+  measure the pause from the rise to the fall of ``tab.pause_req``. They
+  fail on a pause over 4,300 cycles, on an ingress stall or a lost alert.
+  Their line rate comes from random ingress gaps with 20 bytes of overhead
+  a frame, a little above ours. They do not assert that the model forwards
+  every frame, so their "no drop" rests on the scoreboard. In the runs below
+  counters 0 and 1 were equal.
+
+The engine load is the share of cycles from the command that starts a
+service period to the release, over the run and its drain. Misses in
+flight are the flow-table read IDs (ID bit 5 clear) with a burst between
+its address handshake and its last data beat. The packet buffer's
+high-water mark comes from ``FREE_CELLS``, read every 256 cycles, so a
+shorter peak can be missed.
+
+Results
+~~~~~~~
+
+Each figure was measured once by ``python3 dv/run.py --build B --test
+T --jobs 1``, where T is the test of the row, on an 8-core machine shared
+with other jobs. The wall time is the test's own.
+
+.. list-table::
+   :header-rows: 1
+
+   * - target
+     - build
+     - test
+     - required
+     - measured
+   * - 50 Gb/s IMIX, 1,024 flows, 32 backlogged, 200,000 cycles
+     - large
+     - ``test_targets.ImixLineRateTest``
+     - every frame forwarded, no ingress stall, no scoreboard error
+     - 8,156 of 8,156 frames forwarded, no stall, 1,912 misses and
+       6,244 hits, up to 7 misses in flight (mean 0.81), buffer high-water
+       145 of 2,048 cells, engines busy 59% to 70% (mean 64%), up to 21
+       packets queued (mean 8.9), 748 s
+   * - 10 Gb/s IMIX, 256 flows, 8 backlogged, 200,000 cycles
+     - small
+     - ``test_targets.ImixLineRateTest``
+     - the same
+     - 1,632 of 1,632 frames forwarded, no stall, 405 misses and 1,227
+       hits, up to 4 misses in flight (mean 0.17), buffer high-water 32 of
+       512 cells, engines busy 61% to 68% (mean 64%), up to 6 packets queued
+       (mean 1.8), 209 s
+   * - 30% random-tuple SYNs at line rate
+     - large
+     - ``test_targets.RandomSynLineRateTest``
+     - no restart alert, every quiet flow's match, every frame forwarded
+     - 3,247 of 3,247 frames forwarded with 1,003 SYNs, no restart alert,
+       124 of 124 quiet flows matched, 260 SYN-only ways taken over, 1,203
+       misses, up to 8 in flight, 391 s
+   * - 30% random-tuple SYNs at line rate
+     - small
+     - ``test_targets.RandomSynLineRateTest``
+     - the same
+     - 650 of 650 frames forwarded with 209 SYNs, no restart alert, 31 of
+       31 quiet flows matched, 52 SYN-only ways taken over, 243 misses, up
+       to 3 in flight, 54 s
+   * - in-order cached 1,460-byte segment
+     - large, small
+     - ``test_targets.CachedLatencyTest``
+     - at most 1,556 cycles
+     - 1,534 cycles in both builds (45 s large, 16 s small)
+   * - swap pause of 4,096 states under line-rate IMIX
+     - large, small
+     - ``test_swap.SwapPauseCachedTest``
+     - at most 4,300 cycles, no drop, no ingress stall
+     - 4,105 cycles (large, 106 s), 4,104 (small), no drop, no stall
+   * - the same with 30% random-tuple SYNs
+     - large, small
+     - ``test_swap.SwapPauseRandomSynTest``
+     - the same
+     - 4,108 cycles (large, 139 s), 4,105 (small), no drop, no stall
+
+The large IMIX run takes far longer than the few minutes we aim at. The
+simulation model sets its time: with the block idle and no test monitor
+running, the large build took about 2 ms a cycle on the loaded machine.
 
 Unit tests
 ----------
@@ -453,18 +675,6 @@ Unit tests
      - the bucket tag and flow record packed and unpacked at every field's
        limits (B3)
 
-Planned tests
--------------
-
-These cases have no test yet.
-
-* The 50 Gb/s IMIX target of the large build (1,024 flows, 32 of them
-  backlogged, 200,000 cycles, DRAM latency 40 cycles, misses from a table
-  larger than the cache, no drop except by policy) and the 10 Gb/s one of
-  the small build (256 flows), reporting per-engine load, queue depth,
-  misses in flight and the packet buffer's high-water mark.
-* The 30% random-SYN target at line rate outside a swap.
-
 Mutants
 -------
 
@@ -486,9 +696,3 @@ in the test column. A row that survives every test tried and is not waived
 is listed with its reason in ``dv/mutants/known_survivors.txt`` and in the
 known issues; it then does not fail the target. Every unit listed in ``dv/mutants/ci_units.txt`` has its
 rows run by ``make ci``.
-* At the top level (``test_swap``): a swap in mid-packet, in
-  mid-retransmission and with unacknowledged records (L3); the swap pause
-  at line rate with cached IMIX and with 30% random SYNs (B1, C1); restart
-  alerts counted (B4).
-* The 50 Gb/s IMIX target with 32 backlogged flows, with per-engine load and
-  queue depth (B5).
