@@ -538,10 +538,11 @@ Checks
   established flow, so SYN-only ways fill every such bucket, leave the
   cache and are taken over. An eighth of the light flows stay quiet during
   the run and carry the signature ``attack`` across it (``att`` before,
-  ``ack`` after). On top of the checks above, the test fails on any restart
-  alert (a flow that lost its context is picked up as a flagged restart),
-  on a quiet flow without its match, and when the model takes over a way
-  that is not SYN-only.
+  ``ack`` after), and every other flow sends one more segment after the
+  run. On top of the checks above, the test fails on any restart alert (a
+  flow that lost its context is picked up as a flagged restart), on a quiet
+  flow without its match, and when the model takes over a way that is not
+  SYN-only.
 * ``test_targets.CachedLatencyTest`` sends an in-order 1,460-byte segment
   (24 beats) of a cached flow into an idle block three times. Counters 6
   and 7 must show a hit for each. A monitor times each from the handshake
@@ -603,16 +604,16 @@ with other jobs. The wall time is the test's own.
      - large
      - ``test_targets.RandomSynLineRateTest``
      - no restart alert, every quiet flow's match, every frame forwarded
-     - 3,247 of 3,247 frames forwarded with 1,003 SYNs, no restart alert,
-       124 of 124 quiet flows matched, 260 SYN-only ways taken over, 1,203
-       misses, up to 8 in flight, 391 s
+     - 3,247 of 3,247 frames forwarded with 1,003 SYNs, no restart alert
+       from any of the 1,024 flows, 124 of 124 quiet flows matched, 260
+       SYN-only ways taken over, 1,203 misses, up to 8 in flight, 181 s
    * - 30% random-tuple SYNs at line rate
      - small
      - ``test_targets.RandomSynLineRateTest``
      - the same
-     - 650 of 650 frames forwarded with 209 SYNs, no restart alert, 31 of
-       31 quiet flows matched, 52 SYN-only ways taken over, 243 misses, up
-       to 3 in flight, 54 s
+     - 650 of 650 frames forwarded with 209 SYNs, no restart alert from
+       any of the 256 flows, 31 of 31 quiet flows matched, 52 SYN-only ways
+       taken over, 243 misses, up to 3 in flight, 58 s
    * - in-order cached 1,460-byte segment
      - large, small
      - ``test_targets.CachedLatencyTest``

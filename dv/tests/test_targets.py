@@ -219,6 +219,7 @@ class TargetTest(NdpTest):
         rng = random.Random(self.seed)
         light_count = FLOWS - BACKLOGGED
         light, backlogged = self.place(rng, light_count)
+        self.flows = backlogged + light
         self.quiet = light[:int(light_count * self.quiet_share)]
         talking = light[len(self.quiet):]
 
@@ -317,6 +318,8 @@ class TargetTest(NdpTest):
             f"packet buffer high-water {CELLS - self.poller.lowest} of {CELLS} cells "
             f"({self.poller.samples} samples), ingress to last egress beat max "
             f"{max(latencies, default=0)} cycles")
+        self.logger.info("engine load: busy share per engine "
+                         + " ".join(f"{share:.2f}" for share in shares))
         self.logger.info(
             f"engine load: busy share per engine min {min(shares):.3f} mean "
             f"{sum(shares) / len(shares):.3f} max {max(shares):.3f} over {cycles} cycles, "
@@ -390,16 +393,21 @@ class RandomSynLineRateTest(TargetTest):
         return accept
 
     async def before_run(self, rng):
-        self.restarts_before = self.bench.model.counters[ndp.CNT_RESTART]
         await self.send([(connection.data(0, b"01234att"), connection.port_of(0))
                          for connection in self.quiet])
         await self.drain()
 
     async def after_run(self, rng):
+        # Every other flow sends once more too, so a flow that lost its context late in the
+        # run still shows it as a pickup with a restart alert.
+        quiet = set(map(id, self.quiet))
         await self.send([(connection.data(0, b"ack56789"), connection.port_of(0))
-                         for connection in self.quiet])
+                         for connection in self.quiet]
+                        + [(connection.data(0, b"012345"), connection.port_of(0))
+                           for connection in self.flows if id(connection) not in quiet])
         await self.drain()
-        self.probe_alerts = sum(1 for item in self.env.scoreboard.outcomes[-len(self.quiet):]
+        probes = self.env.scoreboard.outcomes[-len(self.flows):][:len(self.quiet)]
+        self.probe_alerts = sum(1 for item in probes
                                 for alert in item.outcome.alerts if alert.kind == 1)
 
     def target_failures(self):
@@ -418,7 +426,8 @@ class RandomSynLineRateTest(TargetTest):
             failures.append("no cache miss during the run")
         self.logger.info(f"imix: {self.counts['syn']} random SYNs of {self.frames_run} frames, "
                          f"{len(model.taken_over)} SYN-only ways taken over by the model, "
-                         f"{len(self.quiet)} quiet flows matched across the run")
+                         f"{self.probe_alerts} of {len(self.quiet)} quiet flows matched across "
+                         f"the run, {len(self.flows)} flows sent after it")
         return failures
 
 
