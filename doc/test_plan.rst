@@ -591,7 +591,7 @@ with other jobs. The wall time is the test's own.
      - 8,156 of 8,156 frames forwarded, no stall, 1,912 misses and
        6,244 hits, up to 7 misses in flight (mean 0.81), buffer high-water
        145 of 2,048 cells, engines busy 59% to 70% (mean 64%), up to 21
-       packets queued (mean 8.9), 748 s
+       packets queued (mean 8.9), 720 s
    * - 10 Gb/s IMIX, 256 flows, 8 backlogged, 200,000 cycles
      - small
      - ``test_targets.ImixLineRateTest``
@@ -599,7 +599,7 @@ with other jobs. The wall time is the test's own.
      - 1,632 of 1,632 frames forwarded, no stall, 405 misses and 1,227
        hits, up to 4 misses in flight (mean 0.17), buffer high-water 32 of
        512 cells, engines busy 61% to 68% (mean 64%), up to 6 packets queued
-       (mean 1.8), 209 s
+       (mean 1.8), 210 s
    * - 30% random-tuple SYNs at line rate
      - large
      - ``test_targets.RandomSynLineRateTest``
@@ -613,12 +613,12 @@ with other jobs. The wall time is the test's own.
      - the same
      - 650 of 650 frames forwarded with 209 SYNs, no restart alert from
        any of the 256 flows, 31 of 31 quiet flows matched, 52 SYN-only ways
-       taken over, 243 misses, up to 3 in flight, 58 s
+       taken over, 243 misses, up to 3 in flight, 99 s
    * - in-order cached 1,460-byte segment
      - large, small
      - ``test_targets.CachedLatencyTest``
      - at most 1,556 cycles
-     - 1,534 cycles in both builds (45 s large, 16 s small)
+     - 1,534 cycles in both builds (25 s large, 21 s small)
    * - swap pause of 4,096 states under line-rate IMIX
      - large, small
      - ``test_swap.SwapPauseCachedTest``
