@@ -24,6 +24,14 @@ module ndp_disp_ooo_chk
     input logic              drain,
     input logic [CELL_W-1:0] drain_handle,
 
+    // RELEASE ORDER
+    input logic                 mark_go,        // a job sets or moves its direction's mark
+    input logic [OOO_DIR_W-1:0] mark_index,
+    input logic [         31:0] mark_end,
+    input logic [OOO_DIR_W-1:0] release_index,
+    input logic [         31:0] release_seq,
+    input logic                 reentry_ready,
+
     // OUTPUTS
     // Only the flags of the outputs are checked here.
     /* verilator lint_off UNUSEDSIGNAL */
@@ -215,6 +223,74 @@ module ndp_disp_ooo_chk
   assert property (@(posedge clk) disable iff (!rst_n)
     reentry_valid |-> reentry_data.hold && !reentry_data.counted && !reentry_data.pseudo);
 
+  // RELEASE ORDER AND EXIT
+  // A marked head starts where the marking job ended, which is its
+  // direction's N, and no other segment of the direction starts before it.
+  // Releases go one at a time, each after the previous one re-entered, and a
+  // released segment has left the table by the next cycle.
+  logic [OOO_DIRS-1:0][31:0] marked_end;
+  logic                      release_first;
+  logic                      reentry_open;
+  logic [  CELL_W-1:0]       release_past_handle;
+  logic [OOO_DIR_W-1:0]      release_past_index;
+  logic [OOO_COUNT_W-1:0]    release_past_count;
+  logic                      release_present;
+
+  always_ff @(posedge clk) begin
+    if (mark_go) begin
+      marked_end[mark_index] <= mark_end;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      reentry_open <= 1'b0;
+    end else begin
+      if (release_go) begin
+        reentry_open <= 1'b1;
+      end else if (reentry_valid && reentry_ready) begin
+        reentry_open <= 1'b0;
+      end
+    end
+    release_past_handle <= release_handle;
+    release_past_index  <= release_index;
+    release_past_count  <= dir_count[release_index];
+  end
+
+  always_comb begin
+    release_first   = 1'b1;
+    release_present = 1'b0;
+    for (int s = 1; s < OOO_SEGS; s++) begin
+      if ((OOO_COUNT_W'(s) < dir_count[release_index]) &&
+          !seq_lt(release_seq, list[release_index][s].seq)) begin
+        release_first = 1'b0;
+      end
+    end
+    for (int k = 0; k < OOO_DIRS; k++) begin
+      for (int s = 0; s < OOO_SEGS; s++) begin
+        if (dir_valid[k] && (OOO_COUNT_W'(s) < dir_count[k]) &&
+            (list[k][s].handle == release_past_handle)) begin
+          release_present = 1'b1;
+        end
+      end
+    end
+  end
+
+  a_release_at_mark :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    release_go |-> release_seq == marked_end[release_index]);
+
+  a_release_first :
+  assert property (@(posedge clk) disable iff (!rst_n) release_go |-> release_first);
+
+  a_release_one :
+  assert property (@(posedge clk) disable iff (!rst_n) release_go |-> !reentry_open);
+
+  a_release_leaves :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    release_go |=> !release_present &&
+    (dir_count[release_past_index] == release_past_count - OOO_COUNT_W'(1)));
+
 endmodule
 
 bind ndp_disp_ooo ndp_disp_ooo_chk u_ndp_disp_ooo_chk (
@@ -234,6 +310,12 @@ bind ndp_disp_ooo ndp_disp_ooo_chk u_ndp_disp_ooo_chk (
     .release_handle(release_seg.handle),
     .drain         (drain),
     .drain_handle  (drain_seg.handle),
+    .mark_go       (s2_go && (trims || release_mark)),
+    .mark_index    (hit_index),
+    .mark_end      (job_end),
+    .release_index (release_index),
+    .release_seq   (release_seg.seq),
+    .reentry_ready (reentry.ready),
     .reentry_valid (reentry.valid),
     .reentry_data  (reentry.data),
     .cmd_valid     (disp_cmd.valid),
