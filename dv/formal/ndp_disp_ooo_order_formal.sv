@@ -245,7 +245,9 @@ module ndp_disp_ooo_order_formal
     end
   end
 
-  // INDUCTION INVARIANTS
+  // INVARIANTS
+  // These hold from reset and are checked with the properties. Induction
+  // over them did not finish within ten minutes, so the proof is bounded.
   // Slots: counts within the list, one slot a direction.
   logic inv_slots;
 
