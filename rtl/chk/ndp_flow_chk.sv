@@ -99,7 +99,46 @@ module ndp_flow_chk
     input logic [  AXI_ID_W-1:0] rid,
     input logic                  bvalid,
     input logic                  bready,
-    input logic [  AXI_ID_W-1:0] bid
+    input logic [  AXI_ID_W-1:0] bid,
+
+    // PINS HELD PER ENTRY, at the set pipeline's ports and its arrays
+    input logic                  sel_unpin,        // a TCP write or pin release is selected
+    input logic [   ENTRY_W-1:0] sel_unpin_entry,
+    input logic                  sel_pinned,       // a replay whose pin was taken at install
+    input logic                  out_valid,
+    input logic                  out_fill,
+    input logic                  out_read_ctx,
+    input lk_status_e            out_status,
+    input logic [   ENTRY_W-1:0] out_entry,
+    input logic                  meta_we,
+    input logic                  tag_wr,
+    input logic [     SET_W-1:0] array_waddr,
+    // Only the pin counts of a meta write are checked.
+    /* verilator lint_off UNUSEDSIGNAL */
+    input set_meta_t             meta_wdata,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input set_tag_t              array_tag_wdata,
+    input logic                  retire_en,
+    input logic [     SET_W-1:0] retire_set,
+    input logic [           1:0] retire_way,
+    input logic                  clear_inval,
+
+    // MISS BOUND, at the MSHR file
+    input logic                  miss_done_valid,  // decoded last beat of a read
+    input logic [    MSHR_W-1:0] miss_done_idx,
+    input logic                  miss_done_ok,     // no error and the key rest matches
+    input logic [     MSHRS-1:0] miss_record,      // reading a record
+    input logic                  miss_table_error,
+    input logic [     MSHRS-1:0] miss_inst_req,
+    input logic [     MSHRS-1:0] miss_walk_req,
+    input logic [    MSHR_W-1:0] miss_inst_idx,
+    input logic [    MSHR_W-1:0] miss_walk_idx,
+    input logic                  miss_ovf_walk,
+    input logic [      PARK_W:0] miss_count     [MSHRS],
+    // Only the grants, parks and install outcomes are read.
+    /* verilator lint_off UNUSEDSIGNAL */
+    input tags_out_t             miss_tags
+    /* verilator lint_on UNUSEDSIGNAL */
 );
 
   logic [   MSHRS-1:0] alloc_match;
@@ -359,6 +398,213 @@ module ndp_flow_chk
       awid
   ));
 
+  // PIN COUNTS
+  // Pins are counted here from the pipeline's outcomes: an install takes its
+  // head packet's pin, a hit or a reset command takes one, and a TCP write
+  // with unpin or a pin release gives one back two cycles after selection.
+  // Every count written to the meta array must match, a release never finds
+  // the count at zero, and a pinned entry is never filled, retired or
+  // retagged.
+  logic [CACHE_ENTRIES-1:0]            pins_valid;
+  logic [CACHE_ENTRIES-1:0][PIN_W-1:0] pins;
+  way_tag_t [CACHE_ENTRIES-1:0]        pins_tag;
+  logic [1:0]                          unpin_flight;
+  logic [1:0][ENTRY_W-1:0]             unpin_flight_entry;
+  logic [1:0]                          pinned_flight;
+  logic                                pin_take;
+  logic                                pin_install;
+  logic                                pin_give;
+  logic [ENTRY_W-1:0]                  pin_give_entry;
+  logic [WAYS-1:0]                     pin_count_bad;
+  logic [WAYS-1:0]                     pin_tag_moved;
+
+  assign pin_install = out_valid && out_fill;
+  assign pin_take    = out_valid && !out_fill && out_read_ctx &&
+                       (out_status != LK_REENTRY) && !pinned_flight[1];
+  assign pin_give       = unpin_flight[1];
+  assign pin_give_entry = unpin_flight_entry[1];
+
+  function automatic logic [PIN_W-1:0] pins_after(input logic [ENTRY_W-1:0] entry);
+    logic [PIN_W-1:0] count;
+    count = pins[entry];
+    if (pin_install && (out_entry == entry)) begin
+      return PIN_W'(1);
+    end
+    if (pin_take && (out_entry == entry)) begin
+      count = count + PIN_W'(1);
+    end
+    if (pin_give && (pin_give_entry == entry)) begin
+      count = count - PIN_W'(1);
+    end
+    return count;
+  endfunction
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      unpin_flight  <= '0;
+      pinned_flight <= '0;
+      pins_valid    <= '0;
+    end else begin
+      unpin_flight          <= {unpin_flight[0], sel_unpin};
+      unpin_flight_entry[1] <= unpin_flight_entry[0];
+      unpin_flight_entry[0] <= sel_unpin_entry;
+      pinned_flight         <= {pinned_flight[0], sel_pinned};
+      if (pin_install) begin
+        pins_valid[out_entry] <= 1'b1;
+        pins_tag[out_entry]   <= array_tag_wdata.way[out_entry[1:0]];
+      end
+      if (retire_en) begin
+        pins_valid[{retire_set, retire_way}] <= 1'b0;
+      end
+      if (clear_inval) begin
+        pins_valid <= '0;
+      end
+    end
+    if (pin_install) begin
+      pins[out_entry] <= PIN_W'(1);
+    end
+    if (pin_take && !pin_install) begin
+      pins[out_entry] <= pins_after(out_entry);
+    end
+    if (pin_give && !(pin_install && (out_entry == pin_give_entry)) &&
+        !(pin_take && (out_entry == pin_give_entry))) begin
+      pins[pin_give_entry] <= pins_after(pin_give_entry);
+    end
+  end
+
+  always_comb begin
+    for (int w = 0; w < WAYS; w++) begin
+      pin_count_bad[w] = meta_we && pins_valid[{array_waddr, 2'(w)}] &&
+          !(pin_install && (out_entry == {array_waddr, 2'(w)})) &&
+          (meta_wdata.way[w].pin != pins_after({array_waddr, 2'(w)}));
+      pin_tag_moved[w] = tag_wr && pins_valid[{array_waddr, 2'(w)}] &&
+          (pins[{array_waddr, 2'(w)}] != '0) &&
+          (array_tag_wdata.way[w] != pins_tag[{array_waddr, 2'(w)}]);
+    end
+  end
+
+  a_pin_release_taken :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    pin_give |-> pins_valid[pin_give_entry] && (pins[pin_give_entry] != '0));
+
+  a_pin_count_kept :
+  assert property (@(posedge clk) disable iff (!rst_n) pin_count_bad == '0);
+
+  a_pin_not_filled :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    pin_install |-> !pins_valid[out_entry] || (pins[out_entry] == '0));
+
+  a_pin_not_retired :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    retire_en |-> !pins_valid[{retire_set, retire_way}] || (pins[{retire_set, retire_way}] == '0));
+
+  a_pin_tag_kept :
+  assert property (@(posedge clk) disable iff (!rst_n) pin_tag_moved == '0);
+
+  // MISS BOUND
+  // From the decoded last beat of a matching record read (two cycles after
+  // the beat) the MSHR asks for its install in the next cycle, and it is free
+  // 8 + N cycles after the beat, N being the packets parked on it, plus one
+  // cycle for every cycle in which it asked the set pipeline and was not
+  // served, and the cycles of every install that found no victim.
+  localparam int MISS_AGE_W = 16;
+
+  logic                                  miss_rec_done;
+  logic [MSHRS-1:0]                      miss_open;
+  logic [MSHRS-1:0][MISS_AGE_W-1:0]      miss_age;
+  logic [MSHRS-1:0][MISS_AGE_W-1:0]      miss_parked;
+  logic [MSHRS-1:0][MISS_AGE_W-1:0]      miss_unserved;
+  logic [MSHRS-1:0]                      miss_late;
+  logic [MSHRS-1:0][1:0]                 miss_installing;  // install granted one or two cycles ago
+  logic [MSHRS-1:0]                      miss_victim_wait;
+  logic [MSHRS-1:0]                      miss_busy;
+
+  assign miss_rec_done = miss_done_valid && miss_record[miss_done_idx] && miss_done_ok &&
+                         !miss_table_error;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      miss_installing  <= '0;
+      miss_victim_wait <= '0;
+    end else begin
+      for (int m = 0; m < MSHRS; m++) begin
+        miss_installing[m] <= {miss_installing[m][0],
+                               miss_tags.install_grant && (miss_inst_idx == MSHR_W'(m))};
+        if (miss_tags.install_done && !miss_tags.install_ok &&
+            (miss_tags.install_mshr == MSHR_W'(m))) begin
+          miss_victim_wait[m] <= 1'b1;
+        end else if (miss_inst_req[m] || !mshr_valid[m]) begin
+          miss_victim_wait[m] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    for (int m = 0; m < MSHRS; m++) begin
+      miss_busy[m] = mshr_walk[m] || miss_inst_req[m] || (|miss_installing[m]) ||
+                     miss_victim_wait[m];
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      miss_open <= '0;
+    end else begin
+      for (int m = 0; m < MSHRS; m++) begin
+        if (miss_rec_done && (miss_done_idx == MSHR_W'(m))) begin
+          miss_open[m]     <= 1'b1;
+          miss_age[m]      <= MISS_AGE_W'(3);
+          miss_parked[m]   <= MISS_AGE_W'(miss_count[m]) +
+                              MISS_AGE_W'(miss_tags.park_en && !miss_tags.park_ovf &&
+                                          (miss_tags.park_mshr == MSHR_W'(m)));
+          miss_unserved[m] <= '0;
+        end else if (miss_open[m]) begin
+          miss_age[m] <= miss_age[m] + MISS_AGE_W'(1);
+          if (miss_tags.park_en && !miss_tags.park_ovf && (miss_tags.park_mshr == MSHR_W'(m))) begin
+            miss_parked[m] <= miss_parked[m] + MISS_AGE_W'(1);
+          end
+          // An install that found no victim adds its own three cycles
+          // (grant and two in the set pipeline) to those it waits.
+          if (miss_tags.install_done && !miss_tags.install_ok &&
+              (miss_tags.install_mshr == MSHR_W'(m))) begin
+            miss_unserved[m] <= miss_unserved[m] + MISS_AGE_W'(3);
+          end else if ((miss_inst_req[m] &&
+                        !(miss_tags.install_grant && (miss_inst_idx == MSHR_W'(m)))) ||
+                       (miss_walk_req[m] && !(miss_tags.replay_grant && !miss_ovf_walk &&
+                                              (miss_walk_idx == MSHR_W'(m)))) ||
+                       miss_victim_wait[m]) begin
+            miss_unserved[m] <= miss_unserved[m] + MISS_AGE_W'(1);
+          end
+          if (!mshr_valid[m] || mshr_failed[m] || !miss_busy[m] ||
+              (miss_tags.replay_repark && !miss_tags.replay_ovf &&
+               (miss_tags.replay_mshr == MSHR_W'(m)))) begin
+            miss_open[m] <= 1'b0;
+          end
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    for (int m = 0; m < MSHRS; m++) begin
+      miss_late[m] = miss_open[m] && !mshr_valid[m] &&
+          (miss_age[m] > MISS_AGE_W'(8) + miss_parked[m] + miss_unserved[m]);
+    end
+  end
+
+  a_miss_install :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    miss_rec_done |=> miss_inst_req[$past(miss_done_idx)]);
+
+  a_miss_walk :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    miss_open[miss_tags.install_mshr] && miss_tags.install_done && miss_tags.install_ok
+    |=> mshr_walk[$past(miss_tags.install_mshr)]);
+
+  a_miss_done :
+  assert property (@(posedge clk) disable iff (!rst_n) miss_late == '0);
+
 endmodule
 
 bind ndp_flow ndp_flow_chk u_flow_chk (
@@ -448,5 +694,35 @@ bind ndp_flow ndp_flow_chk u_flow_chk (
     .rid(axi.rid),
     .bvalid(axi.bvalid),
     .bready(axi.bready),
-    .bid(axi.bid)
+    .bid(axi.bid),
+    .sel_unpin      ((u_tags.tcp_valid && u_tags.tcp_data.unpin) ||
+                     (!u_tags.tcp_valid && u_tags.pin_valid && u_tags.pin_ready)),
+    .sel_unpin_entry(u_tags.tcp_valid ? u_tags.tcp_data.entry : u_tags.pin_data.entry),
+    .sel_pinned     (u_tags.to_mshr.replay_grant && u_tags.from_mshr.replay_req.pinned),
+    .out_valid      (u_tags.cmd_valid),
+    .out_fill       (u_tags.cmd.fill),
+    .out_read_ctx   (u_tags.cmd.read_ctx),
+    .out_status     (u_tags.cmd.status),
+    .out_entry      (u_tags.cmd.entry),
+    .meta_we        (u_tags.u_arrays.meta_we),
+    .tag_wr         (u_tags.u_arrays.tag_we),
+    .array_waddr    (u_tags.u_arrays.waddr),
+    .meta_wdata     (u_tags.u_arrays.meta_wdata),
+    .array_tag_wdata(u_tags.u_arrays.tag_wdata),
+    .retire_en      (u_tags.u_arrays.retire_en),
+    .retire_set     (u_tags.u_arrays.retire_set),
+    .retire_way     (u_tags.u_arrays.retire_way),
+    .clear_inval    (u_tags.u_arrays.clear),
+    .miss_done_valid (u_mshr.done_valid),
+    .miss_done_idx   (u_mshr.done_idx),
+    .miss_done_ok    (u_mshr.done_match && !u_mshr.done_error),
+    .miss_record     (u_mshr.mshr_record),
+    .miss_table_error(u_mshr.table_error),
+    .miss_inst_req   (u_mshr.inst_req),
+    .miss_walk_req   (u_mshr.walk_req),
+    .miss_inst_idx   (u_mshr.inst_idx),
+    .miss_walk_idx   (u_mshr.walk_idx),
+    .miss_ovf_walk   (u_mshr.ovf_walk),
+    .miss_count      (u_mshr.count_q),
+    .miss_tags       (tags_out)
 );
