@@ -520,6 +520,17 @@ cell count (cells of accepted packets not yet released).
   or way is blocked the choice goes to its sibling. The
   waiting packets of that flow then replay in arrival order ahead of any
   newer packet of the flow.
+* Miss bound. When the last beat of a miss's matching record read is taken
+  in cycle *t* and *N* packets are parked on its MSHR, the MSHR asks for its
+  install in cycle *t* + 3, the *N* packets enter the set pipeline one a
+  cycle in cycles *t* + 6 to *t* + 5 + *N*, and the MSHR is free in cycle
+  *t* + 8 + *N*. This holds while the set pipeline serves the MSHR file
+  whenever it asks and the table has no error. Every cycle in which the set
+  pipeline serves a TCP write, a pin release, another MSHR or the overflow
+  list, or the record store has no room, adds one cycle. An install that
+  finds every way of its set pinned waits for a pin release in that set and
+  asks again, and its three cycles in the set pipeline and the wait are
+  added.
 * A miss that opens the MSHR of its bucket while its flow's record waits in
   the write-back buffer takes the record from there (a merge). It reads
   nothing from DRAM, installs the flow at its old way with the buffered
@@ -1354,6 +1365,48 @@ per packet to each per-entry array are:
    * - packet table, held segments
      - 1 job write when held, 1 job read at release
      - through the dispatcher's packet-table port
+
+
+Formal proofs
+-------------
+
+Parameters of the formal proofs
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The proofs below run on the small build's parameters. Where the state
+space had to be cut, the environment is narrowed rather than the design,
+and the table says how.
+
+.. list-table::
+   :header-rows: 1
+
+   * - proof
+     - parameters
+     - environment
+   * - release order of the out-of-order table
+     - small build: 16 directions of 8 segments, 512 cells
+     - any job stream, one watched table slot whose direction follows a
+       next expected sequence N: a held segment starts after N and ends
+       within 2^30 of it, an in-order job starts at N, any other job that
+       moves N ends at or below it, and a new slot starts from any N below
+       its first segment. The packet table answers a read only after its
+       grant, and the other ports are free
+   * - pins of the context cache
+     - small build: 256 sets of 4 ways, 8 MSHRs, 4 write-back slots
+     - one watched entry, operations on its set and one other set only, any
+       MSHR file and write-back buffer, no table clear. A pin is released,
+       and a TCP write, reset command or re-entry names the entry, only
+       while a packet holds one of its pins
+   * - miss bound
+     - small build: 8 MSHRs, 32 parked descriptors
+     - one watched MSHR from the decoded last beat of its matching record
+       read: the set pipeline grants every install and replay it asks for
+       and completes each two cycles later with a victim found, no other
+       MSHR or the overflow list asks, nothing more parks on it and the
+       table has no error. Outside that window the set pipeline's outcomes
+       are free, except that a grant answers a request, a new MSHR is the
+       free one, a list never outgrows the parked descriptor store and no
+       replayed packet parks again
 
 
 Limits

@@ -552,6 +552,55 @@ These cases have no test yet.
   misses in flight and the packet buffer's high-water mark.
 * The 30% random-SYN target at line rate outside a swap.
 
+Formal proofs
+-------------
+
+Each proof has its own ``.sby`` file and harness in ``dv/formal`` and runs
+SymbiYosys directly. The harness states the properties as immediate
+assertions and the environment as assumptions, and the same properties are
+written as concurrent assertions in the unit's bound checker, so that every
+simulation with the checkers bound runs them too. A proof that ends
+undecided or runs out of time fails. The parameters and environment of each
+proof are given in the specification (Parameters of the formal proofs).
+
+.. list-table::
+   :header-rows: 1
+
+   * - property
+     - proof file
+     - kind and depth
+     - SVA checker
+     - test that runs it
+   * - a released held segment starts at its direction's N and before every
+       other segment held for it, releases go one at a time, each after the
+       previous one re-entered, and a released segment leaves the table in
+       its release cycle (review row D8)
+     - ``formal_disp_ooo_order.sby``
+     - bounded, depth 7 (from reset, long enough for a hold, the job that
+       fills its gap, the release and the cycle after it, with a timeout
+       or a close falling in any of those cycles)
+     - ``ndp_disp_ooo_chk``: ``a_release_at_mark``, ``a_release_first``,
+       ``a_release_one``, ``a_release_leaves``
+     - ``test_ooo``, ``test_hold``
+   * - a pin is never released below zero, the on-chip pin count equals
+       the pins held, and a pinned entry is never filled, retired by the
+       aging sweep or retagged
+     - ``formal_flow_pins.sby``
+     - bounded, depth 8 (from reset, an install followed back to back by
+       four operations on its set, which covers every pair of operations
+       inside the set pipeline's two-write forwarding window)
+     - ``ndp_flow_chk``: ``a_pin_release_taken``, ``a_pin_count_kept``,
+       ``a_pin_not_filled``, ``a_pin_not_retired``, ``a_pin_tag_kept``
+     - ``test_flow_table``, ``dv/unit/flow``
+   * - a filled miss asks for its install three cycles after the last beat
+       of its record read, replays its parked packets one a cycle from the
+       sixth and is free after 8 + *N* cycles
+     - ``formal_flow_miss_bound.sby``
+     - k-induction, depth 1 (unbounded)
+     - ``ndp_flow_chk``: ``a_miss_install``, ``a_miss_walk``,
+       ``a_miss_done``
+     - ``test_flow_table``, ``dv/unit/flow``
+
 Mutants
 -------
 
