@@ -77,6 +77,12 @@ value.
        x 2 segments, 5 waiting directions per pseudo-direction
    * - arrival order per direction (``formal_disp_order``)
      - the same as ``formal_disp_owner``
+   * - release order of the out-of-order table (``formal_disp_ooo_order``)
+     - none reduced: 16 directions of 8 segments
+   * - pins of the context cache (``formal_flow_pins``)
+     - none reduced: 256 sets of 4 ways, 8 MSHRs, 4 write-back slots
+   * - miss bound (``formal_flow_miss_bound``)
+     - none reduced: 8 MSHRs, 32 parked descriptors
 
 Clock, reset and enable
 -----------------------
@@ -1365,48 +1371,6 @@ per packet to each per-entry array are:
    * - packet table, held segments
      - 1 job write when held, 1 job read at release
      - through the dispatcher's packet-table port
-
-
-Formal proofs
--------------
-
-Parameters of the formal proofs
-~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
-
-The proofs below run on the small build's parameters. Where the state
-space had to be cut, the environment is narrowed rather than the design,
-and the table says how.
-
-.. list-table::
-   :header-rows: 1
-
-   * - proof
-     - parameters
-     - environment
-   * - release order of the out-of-order table
-     - small build: 16 directions of 8 segments, 512 cells
-     - any job stream, one watched table slot whose direction follows a
-       next expected sequence N: a held segment starts after N and ends
-       within 2^30 of it, an in-order job starts at N, any other job that
-       moves N ends at or below it, and a new slot starts from any N below
-       its first segment. The packet table answers a read only after its
-       grant, and the other ports are free
-   * - pins of the context cache
-     - small build: 256 sets of 4 ways, 8 MSHRs, 4 write-back slots
-     - one watched entry, operations on its set and one other set only, any
-       MSHR file and write-back buffer, no table clear. A pin is released,
-       and a TCP write, reset command or re-entry names the entry, only
-       while a packet holds one of its pins
-   * - miss bound
-     - small build: 8 MSHRs, 32 parked descriptors
-     - one watched MSHR from the decoded last beat of its matching record
-       read: the set pipeline grants every install and replay it asks for
-       and completes each two cycles later with a victim found, no other
-       MSHR or the overflow list asks, nothing more parks on it and the
-       table has no error. Outside that window the set pipeline's outcomes
-       are free, except that a grant answers a request, a new MSHR is the
-       free one, a list never outgrows the parked descriptor store and no
-       replayed packet parks again
 
 
 Limits

@@ -497,6 +497,31 @@ top-level test runs.
      - bounded, depth 20
      - ``ndp_disp_chk`` (``a_arrival_order``)
      - ``test_load.LoadSpreadTest`` and every top-level test
+   * - a released held segment starts at its direction's N and before every
+       other segment held for it, releases go one at a time, each after the
+       previous one re-entered, and a released segment leaves the table in
+       its release cycle (review row D8)
+     - ``formal_disp_ooo_order.sby``
+     - bounded, depth 7
+     - ``ndp_disp_ooo_chk`` (``a_release_at_mark``, ``a_release_first``,
+       ``a_release_one``, ``a_release_leaves``)
+     - ``test_ooo``, ``test_hold`` and every top-level test
+   * - a pin is never released below zero, the on-chip pin count equals
+       the pins held, and a pinned entry is never filled, retired by the
+       aging sweep or retagged
+     - ``formal_flow_pins.sby``
+     - bounded, depth 7
+     - ``ndp_flow_chk`` (``a_pin_release_taken``, ``a_pin_count_kept``,
+       ``a_pin_not_filled``, ``a_pin_not_retired``, ``a_pin_tag_kept``)
+     - ``test_flow_table``, ``dv/unit/flow`` and every top-level test
+   * - a filled miss asks for its install three cycles after the last beat
+       of its record read, replays its parked packets one a cycle from the
+       sixth and is free after 8 + *N* cycles
+     - ``formal_flow_miss_bound.sby``
+     - unbounded, k-induction at depth 1
+     - ``ndp_flow_chk`` (``a_miss_install``, ``a_miss_walk``,
+       ``a_miss_done``)
+     - ``test_flow_table``, ``dv/unit/flow`` and every top-level test
 
 Each proof drives the unit from a harness beside its ``.sby`` file. Free
 inputs stand for the neighbours, with these assumptions:
@@ -514,6 +539,26 @@ inputs stand for the neighbours, with these assumptions:
   until it is taken, then releases the direction once. Held segments are
   not offered, because the out-of-order table has proofs of its own. The
   order proof watches one direction, any one, fixed after reset.
+* Out-of-order table: any job stream, with one watched slot, any one,
+  whose direction follows a next expected sequence N. A held segment of it
+  starts after N and ends within 2^30 of it, an in-order job starts at N,
+  any other job that moves N ends at or below it, and a slot opened by a
+  held segment starts from any N below that segment. The packet table
+  answers a read only after its grant.
+* Context cache pins: one watched entry, any one, and operations on its set
+  and one other set only. The MSHR file and the write-back buffer are free.
+  A pin release, a TCP write, a reset command and a re-entry name the entry
+  only while a packet holds one of its pins, and no table clear is issued.
+* Miss bound: one watched MSHR. From the decoded last beat of its matching
+  record read until it is free, the set pipeline grants every install and
+  replay it asks for and completes each two cycles later with a victim
+  found, no other MSHR or the overflow list asks, nothing more parks on it
+  and the table has no error. Before that the set pipeline's outcomes are
+  free, except that a grant answers a request, a new MSHR is the free one, a
+  list never outgrows the parked descriptor store and no replayed packet
+  parks again. A cover run from reset reached the end of the window with
+  two packets parked in cycle 17, so the assumptions leave the window
+  reachable.
 
 Both dispatcher proofs are bounded at depth 20, which is not enough. A cover
 run found the first command at an engine in cycle 19 after reset, so the
@@ -524,6 +569,17 @@ Yices, Bitwuzla and ABC's bmc3, and ABC's PDR did not converge. An unbounded
 proof needs induction invariants for the queue pipeline and its bypasses,
 which are not written yet. Until then the SVA of the same properties in the
 top-level tests carries them.
+
+The out-of-order proof and the pin proof are both bounded at depth 7.
+For the out-of-order table we wrote induction invariants (counts within the
+lists, one slot a direction, the apply stage consistent with the table, the
+watched list sorted above N with a marked head at N), but k-induction over
+them did not finish within ten minutes with Yices or Bitwuzla. The bound
+takes one hold, the job that fills its gap, the release and the cycle after
+it, so a second release of the same direction is left to the SVA in the
+top-level tests. The pin proof checks an install followed back to back by
+three operations on its set, which puts every operation within the set
+pipeline's two-write forwarding window of another.
 
 Mutant M31 (``dv/mutants/table.csv``) is proved equivalent with eqy by
 ``dv/formal/eqy_pbuf_wr.eqy``, which ``make mutants`` runs on a copy of
@@ -551,55 +607,6 @@ These cases have no test yet.
   the small build (256 flows), reporting per-engine load, queue depth,
   misses in flight and the packet buffer's high-water mark.
 * The 30% random-SYN target at line rate outside a swap.
-
-Formal proofs
--------------
-
-Each proof has its own ``.sby`` file and harness in ``dv/formal`` and runs
-SymbiYosys directly. The harness states the properties as immediate
-assertions and the environment as assumptions, and the same properties are
-written as concurrent assertions in the unit's bound checker, so that every
-simulation with the checkers bound runs them too. A proof that ends
-undecided or runs out of time fails. The parameters and environment of each
-proof are given in the specification (Parameters of the formal proofs).
-
-.. list-table::
-   :header-rows: 1
-
-   * - property
-     - proof file
-     - kind and depth
-     - SVA checker
-     - test that runs it
-   * - a released held segment starts at its direction's N and before every
-       other segment held for it, releases go one at a time, each after the
-       previous one re-entered, and a released segment leaves the table in
-       its release cycle (review row D8)
-     - ``formal_disp_ooo_order.sby``
-     - bounded, depth 7 (from reset, long enough for a hold, the job that
-       fills its gap, the release and the cycle after it, with a timeout
-       or a close falling in any of those cycles)
-     - ``ndp_disp_ooo_chk``: ``a_release_at_mark``, ``a_release_first``,
-       ``a_release_one``, ``a_release_leaves``
-     - ``test_ooo``, ``test_hold``
-   * - a pin is never released below zero, the on-chip pin count equals
-       the pins held, and a pinned entry is never filled, retired by the
-       aging sweep or retagged
-     - ``formal_flow_pins.sby``
-     - bounded, depth 8 (from reset, an install followed back to back by
-       four operations on its set, which covers every pair of operations
-       inside the set pipeline's two-write forwarding window)
-     - ``ndp_flow_chk``: ``a_pin_release_taken``, ``a_pin_count_kept``,
-       ``a_pin_not_filled``, ``a_pin_not_retired``, ``a_pin_tag_kept``
-     - ``test_flow_table``, ``dv/unit/flow``
-   * - a filled miss asks for its install three cycles after the last beat
-       of its record read, replays its parked packets one a cycle from the
-       sixth and is free after 8 + *N* cycles
-     - ``formal_flow_miss_bound.sby``
-     - k-induction, depth 1 (unbounded)
-     - ``ndp_flow_chk``: ``a_miss_install``, ``a_miss_walk``,
-       ``a_miss_done``
-     - ``test_flow_table``, ``dv/unit/flow``
 
 Mutants
 -------
