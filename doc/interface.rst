@@ -77,6 +77,12 @@ value.
        x 2 segments, 5 waiting directions per pseudo-direction
    * - arrival order per direction (``formal_disp_order``)
      - the same as ``formal_disp_owner``
+   * - release order of the out-of-order table (``formal_disp_ooo_order``)
+     - none reduced: 16 directions of 8 segments
+   * - pins of the context cache (``formal_flow_pins``)
+     - none reduced: 256 sets of 4 ways, 8 MSHRs, 4 write-back slots
+   * - miss bound (``formal_flow_miss_bound``)
+     - none reduced: 8 MSHRs, 32 parked descriptors
 
 Clock, reset and enable
 -----------------------
@@ -520,6 +526,17 @@ cell count (cells of accepted packets not yet released).
   or way is blocked the choice goes to its sibling. The
   waiting packets of that flow then replay in arrival order ahead of any
   newer packet of the flow.
+* Miss bound. When the last beat of a miss's matching record read is taken
+  in cycle *t* and *N* packets are parked on its MSHR, the MSHR asks for its
+  install in cycle *t* + 3, the *N* packets enter the set pipeline one a
+  cycle in cycles *t* + 6 to *t* + 5 + *N*, and the MSHR is free in cycle
+  *t* + 8 + *N*. This holds while the set pipeline serves the MSHR file
+  whenever it asks and the table has no error. Every cycle in which the set
+  pipeline serves a TCP write, a pin release, another MSHR or the overflow
+  list, or the record store has no room, adds one cycle. An install that
+  finds every way of its set pinned waits for a pin release in that set and
+  asks again, and its three cycles in the set pipeline and the wait are
+  added.
 * A miss that opens the MSHR of its bucket while its flow's record waits in
   the write-back buffer takes the record from there (a merge). It reads
   nothing from DRAM, installs the flow at its old way with the buffered
