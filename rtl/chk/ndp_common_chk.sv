@@ -31,14 +31,11 @@ module ndp_common_chk #(
   a_no_underflow :
   assert property (@(posedge clk) disable iff (!rst_n) out_valid |-> count != '0);
 
+  // Checked only from the second edge after reset, because a reset released
+  // at a clock edge leaves that edge's sampled values from reset.
   a_count_step :
-  assert property (@(posedge clk) disable iff (!rst_n) ##1 count == $past(
-      count
-  ) + COUNT_W'($past(
-      push
-  )) - COUNT_W'($past(
-      pop
-  )));
+  assert property (@(posedge clk) disable iff (!rst_n)
+    $past(rst_n) |-> count == $past(count) + COUNT_W'($past(push)) - COUNT_W'($past(pop)));
 
   // HEAD HELD UNTIL TAKEN
   a_out_hold :
