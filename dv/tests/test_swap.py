@@ -213,7 +213,12 @@ class SwapTest(NdpTest):
     async def scenario(self, rng):
         traffic, syns = self.background(rng, self.window_cycles)
         self.reload_model()
-        await self.swap(self.predict(traffic, syns))
+        planned = self.predict(traffic, syns)
+        refused = [outcome.reason for *_, outcome in planned if outcome.action != "forward"]
+        if refused:
+            raise TestFailure(f"{len(refused)} frames of the swap traffic are not forwarded by the "
+                              f"model (reasons {sorted(set(refused))}), so no drop is not shown")
+        await self.swap(planned)
 
     async def check(self):
         await super().check()
