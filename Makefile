@@ -103,13 +103,24 @@ formal-report:
 	  formal-proofs; status=$$?; \
 	passed=$$(cat $(BUILD_DIR)/formal/*.line 2>/dev/null | grep -c ': PASS'); \
 	echo "---- formal proofs"; cat $(BUILD_DIR)/formal/*.line 2>/dev/null; \
-	echo "$$passed passed, $$(( $(words $(FORMAL_PROOFS)) - passed )) failed"; \
-	[ $$status -eq 0 ] && [ $$passed -eq $(words $(FORMAL_PROOFS)) ] && [ $$passed -gt 0 ]
+	echo "$$passed passed, $$(( $(words $(FORMAL_PROOFS)) + 1 - passed )) failed"; \
+	[ $$status -eq 0 ] && [ $$passed -eq $$(( $(words $(FORMAL_PROOFS)) + 1 )) ]
 
 formal-proofs:
 	@rm -rf $(BUILD_DIR)/formal
 	@mkdir -p $(BUILD_DIR)/formal
-	+@$(MAKE) --no-print-directory -k $(addprefix formal-run-,$(FORMAL_PROOFS))
+	+@$(MAKE) --no-print-directory -k $(addprefix formal-run-,$(FORMAL_PROOFS)) formal-sva
+
+# The same properties as concurrent SVA, on the simulator of tools/, in one
+# top-level test with every bound checker.
+formal-sva:
+	@start=$$(date +%s); \
+	$(MAKE) --no-print-directory sim-check > $(BUILD_DIR)/formal/sva.log 2>&1; status=$$?; \
+	if [ $$status -eq 0 ] && grep -q '^1 passed, 0 failed' $(BUILD_DIR)/formal/sva.log; then result=PASS; \
+	else result=FAIL; status=1; fi; \
+	echo "sva on $(SIM_CHECK_TEST): $$result, $$(( $$(date +%s) - start )) s" \
+	  | tee $(BUILD_DIR)/formal/sva.line; \
+	exit $$status
 
 formal-run-%:
 	@start=$$(date +%s); \
