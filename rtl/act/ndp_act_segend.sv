@@ -57,12 +57,16 @@ module ndp_act_segend
   logic                      stage_write;
   logic                      stage_done;
 
-  logic                      ram_we;
-  logic  [      ENTRY_W-1:0] ram_waddr;
-  word_t                     ram_wdata;
+  logic                      stage_fwd_write;  // read missed the word now in the write register
+  logic                      stage_fwd_last;   // read missed the word written in its own cycle
+
+  logic                      write_we;
+  logic  [      ENTRY_W-1:0] write_addr;
+  word_t                     write_data;
+  logic                      wr_we;
+  logic  [      ENTRY_W-1:0] wr_addr;
+  word_t                     wr_data;
   logic  [$bits(word_t)-1:0] ram_rdata;
-  logic                      last_we;
-  logic  [      ENTRY_W-1:0] last_waddr;
   word_t                     last_wdata;
 
   // UPDATE QUEUE
@@ -104,11 +108,16 @@ module ndp_act_segend
   assign stage_done  = stage_valid && (stage.read || !fill_valid || stage_hit);
   assign head_take   = head_valid && (!stage_valid || stage_done);
 
-  // The word read in the previous cycle misses a write made in that cycle.
+  // Writes reach the RAM a cycle after the merge, so the word read in the
+  // previous cycle misses both the write made in that cycle and the one still
+  // in the write register. The two address compares are made when the read is
+  // issued, so that only registered selects reach the merge.
   always_comb begin
     if (!stage_first) begin
       old_word = stage_old;
-    end else if (last_we && last_waddr == stage.entry) begin
+    end else if (stage_fwd_write) begin
+      old_word = wr_data;
+    end else if (stage_fwd_last) begin
       old_word = last_wdata;
     end else begin
       old_word = word_t'(ram_rdata);
@@ -155,7 +164,9 @@ module ndp_act_segend
 
   always_ff @(posedge clk) begin
     if (head_take) begin
-      stage <= head;
+      stage           <= head;
+      stage_fwd_write <= write_we && (write_addr == head.entry);
+      stage_fwd_last  <= wr_we && (wr_addr == head.entry);
     end
     if (stage_valid) begin
       stage_old <= old_word;
@@ -180,34 +191,37 @@ module ndp_act_segend
   end
 
   // STORE
-  assign ram_we    = fill_valid || stage_write;
-  assign ram_waddr = fill_valid ? fill.entry : stage.entry;
-  assign ram_wdata = fill_valid ? '{valid: fill.nxt_valid, seg_end: fill.nxt} : new_word;
+  // The merged word is registered before the RAM, whose write data fans out
+  // to every macro of the array.
+  assign write_we   = fill_valid || stage_write;
+  assign write_addr = fill_valid ? fill.entry : stage.entry;
+  assign write_data = fill_valid ? '{valid: fill.nxt_valid, seg_end: fill.nxt} : new_word;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      wr_we <= 1'b0;
+    end else begin
+      wr_we <= write_we;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    wr_addr    <= write_addr;
+    wr_data    <= write_data;
+    last_wdata <= wr_data;
+  end
 
   ndp_ram_1r1w #(
       .WIDTH($bits(word_t)),
       .DEPTH(CACHE_ENTRIES)
   ) u_ram (
       .clk  (clk),
-      .we   (ram_we),
-      .waddr(ram_waddr),
-      .wdata(ram_wdata),
+      .we   (wr_we),
+      .waddr(wr_addr),
+      .wdata(wr_data),
       .re   (head_take),
       .raddr(head.entry),
       .rdata(ram_rdata)
   );
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      last_we <= 1'b0;
-    end else begin
-      last_we <= ram_we;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    last_waddr <= ram_waddr;
-    last_wdata <= ram_wdata;
-  end
 
 endmodule
