@@ -227,6 +227,7 @@ module ndp_tcp
     s1_op.len_syn_wre      = {2'b00, lk.desc.pay_len} + (LEN_W + 2)'(s1_fin) +
                              (LEN_W + 2)'(SYN_WINDOW + 1);
     s1_op.data_seq = lk.desc.seq + 32'(s1_syn);
+    s1_op.seg_end = lk.desc.seq + 32'(lk.desc.pay_len);
   end
 
   // S2 REGISTER
@@ -270,7 +271,8 @@ module ndp_tcp
   assign s2_dir         = s2_op.seg.dir;
   assign s2_seq         = s2_op.seg.seq;
   assign s2_ack         = s2_op.seg.ack;
-  assign s2_end         = s2_seq + 32'(s2_op.seg.pay_len);
+  // The end is added in S1, so that the window compares start from a register.
+  assign s2_end         = s2_op.seg_end;
   assign own_nxt        = s2_ctx.dir[s2_dir].nxt;
   assign own_wre        = s2_ctx.dir[s2_dir].wre;
   assign own_scale      = s2_ctx.dir[s2_dir].wscale_ok;

@@ -46,6 +46,7 @@ package ndp_tcp_pkg;
     logic [LEN_W:0]       len_syn;       // pay_len + 1 + FIN
     logic [LEN_W+1:0]     len_syn_wre;   // len_syn + SYN_WINDOW
     logic [31:0]          data_seq;      // seq + SYN
+    logic [31:0]          seg_end;       // seq + pay_len
   } op_t;
 
   // SEQUENCE CHECKS (S2 to S3)
