@@ -408,8 +408,10 @@ module ndp_scan_engine
                          (!head_pseudo && !head_blocked &&
                           (head_ctx.point[PT_RESTART_BIT] || head.job.restart));
       end
+      // A blocked head takes the stored scan part as it is, so the block
+      // point is compared from the register and not through the head's select.
       if (head_blocked) begin
-        job_mode <= seq_lt(head_ctx.point, head.job_end) ? JM_BLOCK_DROP : JM_BLOCK_FORWARD;
+        job_mode <= seq_lt(ctx.point, head.job_end) ? JM_BLOCK_DROP : JM_BLOCK_FORWARD;
       end else if (head.job.kind == SK_RETRANS) begin
         job_mode <= JM_RETRANS;
       end else if (head_scan) begin
