@@ -268,8 +268,8 @@ module ndp_parse_hdr
   logic                                        d4_ttl_low;
   logic       [              127:0]            d4_addr_src;
   logic       [              127:0]            d4_addr_dst;
-  logic                                        d4_addr_lt;
-  logic                                        d4_addr_eq;
+  logic       [                3:0]            d4_word_lt;  // by 32-bit word, merged in d5
+  logic       [                3:0]            d4_word_eq;
   walk_t                                       d4_walk;
 
   logic                                        d5_valid;
@@ -370,8 +370,10 @@ module ndp_parse_hdr
     d4_ttl_low  <= d3_ttl_low;
     d4_addr_src <= d3_addr_src;
     d4_addr_dst <= d3_addr_dst;
-    d4_addr_lt  <= d3_addr_src < d3_addr_dst;
-    d4_addr_eq  <= d3_addr_src == d3_addr_dst;
+    for (int word = 0; word < 4; word++) begin
+      d4_word_lt[word] <= d3_addr_src[32*word+:32] < d3_addr_dst[32*word+:32];
+      d4_word_eq[word] <= d3_addr_src[32*word+:32] == d3_addr_dst[32*word+:32];
+    end
     d4_walk     <= walk_step(d3_walk, header_start(d3_rel, d3_walk.q), window_limit(d3_tags));
 
     d5_rel      <= d4_rel;
@@ -383,8 +385,9 @@ module ndp_parse_hdr
     d5_ttl_low  <= d4_ttl_low;
     d5_addr_src <= d4_addr_src;
     d5_addr_dst <= d4_addr_dst;
-    d5_addr_lt  <= d4_addr_lt;
-    d5_addr_eq  <= d4_addr_eq;
+    d5_addr_lt  <= d4_word_lt[3] || (d4_word_eq[3] && (d4_word_lt[2] || (d4_word_eq[2] &&
+                   (d4_word_lt[1] || (d4_word_eq[1] && d4_word_lt[0])))));
+    d5_addr_eq  <= &d4_word_eq;
     d5_walk     <= walk_step(d4_walk, header_start(d4_rel, d4_walk.q), window_limit(d4_tags));
 
     d6_rel      <= d5_rel;
