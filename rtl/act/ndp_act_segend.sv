@@ -66,6 +66,8 @@ module ndp_act_segend
   logic                      wr_we;
   logic  [      ENTRY_W-1:0] wr_addr;
   word_t                     wr_data;
+  logic  [      ENTRY_W-1:0] fwd_addr;
+  word_t                     fwd_data;
   logic  [$bits(word_t)-1:0] ram_rdata;
   word_t                     last_wdata;
 
@@ -116,7 +118,7 @@ module ndp_act_segend
     if (!stage_first) begin
       old_word = stage_old;
     end else if (stage_fwd_write) begin
-      old_word = wr_data;
+      old_word = fwd_data;
     end else if (stage_fwd_last) begin
       old_word = last_wdata;
     end else begin
@@ -166,7 +168,7 @@ module ndp_act_segend
     if (head_take) begin
       stage           <= head;
       stage_fwd_write <= write_we && (write_addr == head.entry);
-      stage_fwd_last  <= wr_we && (wr_addr == head.entry);
+      stage_fwd_last  <= wr_we && (fwd_addr == head.entry);
     end
     if (stage_valid) begin
       stage_old <= old_word;
@@ -192,7 +194,8 @@ module ndp_act_segend
 
   // STORE
   // The merged word is registered before the RAM, whose write data fans out
-  // to every macro of the array.
+  // to every macro of the array. The forward path reads its own copy, which
+  // loads only on a write, so that synthesis keeps the two registers apart.
   assign write_we   = fill_valid || stage_write;
   assign write_addr = fill_valid ? fill.entry : stage.entry;
   assign write_data = fill_valid ? '{valid: fill.nxt_valid, seg_end: fill.nxt} : new_word;
@@ -208,7 +211,11 @@ module ndp_act_segend
   always_ff @(posedge clk) begin
     wr_addr    <= write_addr;
     wr_data    <= write_data;
-    last_wdata <= wr_data;
+    last_wdata <= fwd_data;
+    if (write_we) begin
+      fwd_addr <= write_addr;
+      fwd_data <= write_data;
+    end
   end
 
   ndp_ram_1r1w #(
