@@ -181,6 +181,12 @@ module ndp_tcp
                       (lk.status == LK_PICKUP)) &&
                      (fwd_state == FS_CLOSED) && s1_syn && !s1_ack && lk.sole_pin;
 
+  // A SYN-ACK's window is never scaled. A reopen clears the scale, but only
+  // a SYN reopens, so the stored context gives the same shift.
+  logic [3:0] s1_shift;
+
+  assign s1_shift = (s1_syn || !fwd_ctx.dir[s1_dir].wscale_ok) ? 4'd0 : fwd_ctx.dir[s1_dir].wscale;
+
   always_comb begin
     s1_ctx = fwd_ctx;
     if (s1_reopen) begin
@@ -231,7 +237,14 @@ module ndp_tcp
   end
 
   // S2 REGISTER
+  // The fields of the segment's own direction and the scaled window are
+  // selected in S1, so that the direction bit does not fan out ahead of the
+  // S2 compares.
   tcp_ctx_t s2_ctx;
+  logic [31:0] s2_own_nxt;
+  logic [31:0] s2_own_wre;
+  logic [31:0] s2_peer_nxt;
+  logic [31:0] s2_window;  // scaled
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -243,8 +256,12 @@ module ndp_tcp
 
   always_ff @(posedge clk) begin
     if (s1_go) begin
-      s2_op  <= s1_op;
-      s2_ctx <= s1_ctx;
+      s2_op       <= s1_op;
+      s2_ctx      <= s1_ctx;
+      s2_own_nxt  <= s1_ctx.dir[s1_dir].nxt;
+      s2_own_wre  <= s1_ctx.dir[s1_dir].wre;
+      s2_peer_nxt <= s1_ctx.dir[~s1_dir].nxt;
+      s2_window   <= 32'(lk.desc.window) << s1_shift;
     end
   end
 
@@ -255,8 +272,6 @@ module ndp_tcp
   logic   [    31:0]            s2_end;
   logic   [    31:0]            own_nxt;
   logic   [    31:0]            own_wre;
-  logic                         own_scale;
-  logic   [     3:0]            own_wscale;
   logic   [RECS-1:0][LEN_W-1:0] own_rec_len;
   logic   [RECS-1:0][     31:0] own_rec_start;
   logic   [RECS-1:0][     31:0] own_rec_end;
@@ -264,7 +279,6 @@ module ndp_tcp
   logic   [    31:0]            peer_nxt;
   logic   [RECS-1:0][     31:0] peer_rec_start;
   logic   [RECS-1:0][LEN_W-1:0] peer_rec_len;
-  logic   [     3:0]            s2_shift;
   logic   [ CAP_W:0]            s2_cells_sum;
   check_t                       s2_chk;
 
@@ -273,18 +287,13 @@ module ndp_tcp
   assign s2_ack         = s2_op.seg.ack;
   // The end is added in S1, so that the window compares start from a register.
   assign s2_end         = s2_op.seg_end;
-  assign own_nxt        = s2_ctx.dir[s2_dir].nxt;
-  assign own_wre        = s2_ctx.dir[s2_dir].wre;
-  assign own_scale      = s2_ctx.dir[s2_dir].wscale_ok;
-  assign own_wscale     = s2_ctx.dir[s2_dir].wscale;
+  assign own_nxt        = s2_own_nxt;
+  assign own_wre        = s2_own_wre;
   assign own_rec_len    = s2_ctx.dir[s2_dir].rec_len;
   assign own_rec_start  = s2_ctx.dir[s2_dir].rec_start;
-  assign peer_nxt       = s2_ctx.dir[~s2_dir].nxt;
+  assign peer_nxt       = s2_peer_nxt;
   assign peer_rec_start = s2_ctx.dir[~s2_dir].rec_start;
   assign peer_rec_len   = s2_ctx.dir[~s2_dir].rec_len;
-
-  // A SYN-ACK's window is never scaled.
-  assign s2_shift       = (s2_op.seg.flags[TCP_SYN] || !own_scale) ? 4'd0 : own_wscale;
 
   assign s2_cells_sum   = (CAP_W + 1)'(s2_op.cells) + (CAP_W + 1)'(s2_op.seg.cells);
 
@@ -319,7 +328,7 @@ module ndp_tcp
     s2_chk.nxt_data = s2_seq + 32'(s2_op.len_fin);
     s2_chk.nxt_syn  = s2_seq + 32'(s2_op.len_syn);
     s2_chk.wre_syn  = s2_seq + 32'(s2_op.len_syn_wre);
-    s2_chk.wre_peer = s2_ack + (32'(s2_op.seg.window) << s2_shift);
+    s2_chk.wre_peer = s2_ack + s2_window;
 
     // Records a retransmission may cover
     for (int r = 0; r < RECS; r++) begin
