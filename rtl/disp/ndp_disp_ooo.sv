@@ -129,34 +129,28 @@ module ndp_disp_ooo
   logic                        blocked;
   logic                        s2_wait;
   logic  [       OOO_DIRS-1:0] peer_pick;
+  logic  [      OOO_DIR_W-1:0] peer_index;
   logic  [OOO_DIR_CELLS_W-1:0] own_cells;
   logic  [OOO_DIR_CELLS_W-1:0] peer_cells;
-  logic  [       OOO_DIRS-1:0] s2_target;  // direction an insert writes
+  logic  [      OOO_DIR_W-1:0] free_index;
+  logic  [      OOO_DIR_W-1:0] s2_index;
   held_t [       OOO_SEGS-1:0] cur_list;
   logic  [    OOO_COUNT_W-1:0] cur_count;
 
   assign matched    = |s2_dir;
   assign hit_index  = OOO_DIR_W'(onehot_index(64'(s2_dir)));
+  assign free_index = OOO_DIR_W'(onehot_index(64'(s2_free)));
+  assign s2_index   = matched ? hit_index : free_index;
   assign cur_list   = list[hit_index];
+  assign cur_count  = matched ? dir_count[hit_index] : '0;
   assign peer_pick  = s2_entry & ~s2_dir & dir_valid;
-  assign s2_target  = matched ? s2_dir : s2_free;
-
-  // The cell counts are picked straight from the one-hot vectors, without
-  // encoding an index first. Each entry holds at most one direction a side.
-  always_comb begin
-    cur_count  = '0;
-    own_cells  = '0;
-    peer_cells = '0;
-    for (int k = 0; k < OOO_DIRS; k++) begin
-      cur_count  = cur_count | ({OOO_COUNT_W{s2_dir[k]}} & dir_count[k]);
-      own_cells  = own_cells | ({OOO_DIR_CELLS_W{s2_dir[k]}} & dir_cells[k]);
-      peer_cells = peer_cells | ({OOO_DIR_CELLS_W{peer_pick[k]}} & dir_cells[k]);
-    end
-  end
+  assign peer_index = OOO_DIR_W'(onehot_index(64'(peer_pick)));
+  assign own_cells  = matched ? dir_cells[hit_index] : '0;
+  assign peer_cells = (|peer_pick) ? dir_cells[peer_index] : '0;
 
   // A direction drained since the look-up was already being freed, so both
   // cases drop a new segment in the same way.
-  assign blocked    = |(s2_dir & (~dir_valid | dir_freeing));
+  assign blocked    = matched && (!dir_valid[hit_index] || dir_freeing[hit_index]);
 
   // A job of an entry whose covered heads are still being freed waits, so the
   // drain never shifts a list that the job changes in the same cycle.
@@ -338,9 +332,9 @@ module ndp_disp_ooo
       for (int k = 0; k < OOO_DIRS; k++) begin
         if (release_take && (release_index == OOO_DIR_W'(k))) begin
           dir_release[k] <= 1'b0;
-        end else if (s2_go && trims && s2_dir[k]) begin
+        end else if (s2_go && trims && (hit_index == OOO_DIR_W'(k))) begin
           dir_release[k] <= release_mark;
-        end else if (s2_go && release_mark && s2_dir[k]) begin
+        end else if (s2_go && release_mark && (hit_index == OOO_DIR_W'(k))) begin
           dir_release[k] <= 1'b1;
         end else if (!dir_valid[k]) begin
           dir_release[k] <= 1'b0;
@@ -393,7 +387,7 @@ module ndp_disp_ooo
           if (release_last) begin
             dir_valid[k] <= 1'b0;
           end
-        end else if (s2_apply && s2_target[k]) begin
+        end else if (s2_apply && (s2_index == OOO_DIR_W'(k))) begin
           if (s2_alloc) begin
             dir_valid[k]   <= 1'b1;
             dir_freeing[k] <= 1'b0;
@@ -405,7 +399,7 @@ module ndp_disp_ooo
             dir_count[k] <= dir_count[k] + OOO_COUNT_W'(1);
             dir_cells[k] <= dir_cells[k] + OOO_DIR_CELLS_W'(s2_job.cells);
           end
-        end else if (s2_go && trims && s2_dir[k]) begin
+        end else if (s2_go && trims && (hit_index == OOO_DIR_W'(k))) begin
           dir_purge[k] <= purge_count;
         end else if (s2_go && closing && s2_entry[k] && dir_valid[k] && !dir_freeing[k]) begin
           dir_freeing[k] <= 1'b1;
@@ -424,7 +418,7 @@ module ndp_disp_ooo
         for (int s = 0; s < OOO_SEGS - 1; s++) begin
           list[k][s] <= list[k][s+1];
         end
-      end else if (s2_apply && s2_target[k]) begin
+      end else if (s2_apply && (s2_index == OOO_DIR_W'(k))) begin
         list[k] <= inserted;
         if (s2_alloc) begin
           dir_entry[k] <= s2_job.entry;
