@@ -245,6 +245,7 @@ module ndp_tcp
   logic [31:0] s2_own_wre;
   logic [31:0] s2_peer_nxt;
   logic [31:0] s2_window;  // scaled
+  logic [31:0] s2_seq_next;  // seq + 1
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -262,6 +263,7 @@ module ndp_tcp
       s2_own_wre  <= s1_ctx.dir[s1_dir].wre;
       s2_peer_nxt <= s1_ctx.dir[~s1_dir].nxt;
       s2_window   <= 32'(lk.desc.window) << s1_shift;
+      s2_seq_next <= lk.desc.seq + 32'd1;
     end
   end
 
@@ -313,7 +315,7 @@ module ndp_tcp
     s2_chk.seq_le_wre  = seq_le(s2_seq, own_wre);
     s2_chk.ack_le_peer = seq_le(s2_ack, peer_nxt);
     s2_chk.ack_eq_peer = (s2_ack == peer_nxt);
-    s2_chk.syn_repeat  = ((own_nxt - s2_seq) == 32'd1);
+    s2_chk.syn_repeat  = (own_nxt == s2_seq_next);
     s2_chk.cap_ok      = (s2_cells_sum <= (CAP_W + 1)'(FLOW_CAP_CELLS));
     for (int r = 0; r < RECS; r++) begin
       s2_chk.retire[r] = (peer_rec_len[r] != '0) &&
