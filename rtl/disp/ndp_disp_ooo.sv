@@ -418,16 +418,29 @@ module ndp_disp_ooo
         for (int s = 0; s < OOO_SEGS - 1; s++) begin
           list[k][s] <= list[k][s+1];
         end
-        if (!drain || (drain_index != OOO_DIR_W'(k))) begin
-          dir_stamp[k] <= now;
-        end
       end else if (s2_apply && (s2_index == OOO_DIR_W'(k))) begin
         list[k] <= inserted;
         if (s2_alloc) begin
-          dir_stamp[k] <= now;
           dir_entry[k] <= s2_job.entry;
           dir_side[k]  <= s2_job.dir;
         end
+      end
+    end
+  end
+
+  // STAMP
+  // The free direction that a waiting job would take is stamped in every
+  // cycle of the wait, so the stamp does not hang on the hold decision. The
+  // direction is not valid until that job allocates it, in a cycle that
+  // stamps it too, and an invalid direction never times out. A drained
+  // direction is never ready for a release, so a release stamp needs no
+  // drain check.
+  always_ff @(posedge clk) begin
+    for (int k = 0; k < OOO_DIRS; k++) begin
+      if (release_take && release_pick[k]) begin
+        dir_stamp[k] <= now;
+      end else if (s2_valid && !matched && s2_free[k]) begin
+        dir_stamp[k] <= now;
       end
     end
   end
