@@ -1,14 +1,17 @@
 #!/usr/bin/env python3
 import argparse
+import atexit
 import hashlib
 import heapq
 import json
 import os
 import re
 import pathlib
+import shutil
 import signal
 import subprocess
 import sys
+import tempfile
 import threading
 import time
 import xml.etree.ElementTree as ElementTree
@@ -19,13 +22,23 @@ TESTS = DV / "tests"
 UNITS = DV / "unit"
 KNOWN_FAILURES = TESTS / "known_failures.txt"
 TIMES = ROOT / "build" / "test_times.json"
+SEED_TIMES = TESTS / "test_times.json"
+COVERAGE = ROOT / "build" / "coverage"
 GENERATED = "generated.json"
 
 # figures a test logs that the summary repeats
 FIGURES = re.compile(r"(?:latency: \d+ cycles|engine load: .*|queue depth: .*|imix: .*)")
 
-# A build runs make with this many compile jobs and holds as many slots.
+# Compile jobs of a build when no jobserver shares the cores. Under a
+# jobserver the build holds one slot and its make takes more as they free up,
+# so a build gets every core that no test is using.
 BUILD_SLOTS = 2
+
+# The model's fast code at -O1 and its slow (construction) code at -O0. With
+# coverage the slow code holds one function of about 10,000 counter
+# registrations per model, which takes minutes to compile with optimization.
+OPTIMIZE = ["OPT_FAST=-O1", "OPT_SLOW=-O0", "OPT_GLOBAL=-O1"]
+QUICK = ["OPT_FAST=-O0", "OPT_SLOW=-O0", "OPT_GLOBAL=-O0"]
 
 # Each test runs in a session of its own, so a time-out can stop the whole
 # simulator; these are stopped with the runner.
@@ -175,6 +188,7 @@ class Model:
         self.modules = modules
         self.testcases = testcases
         self.quick = False
+        self.coverage = False
 
     def tests(self):
         out = []
@@ -197,9 +211,10 @@ class Model:
             defines["NDP_SMALL"] = 1
         self.build_dir.mkdir(parents=True, exist_ok=True)
         arguments = ["--assert", "-Wno-fatal", "-Wno-lint", "-Wno-style", "--x-assign", "unique",
-                     "--x-initial", "unique", "-CFLAGS", "-O0" if self.quick else "-O1"]
+                     "--x-initial", "unique"]
+        if self.coverage:
+            arguments += ["--coverage-line", "--coverage-user"]
         from cocotb_tools import runner as cocotb_runner
-        cocotb_runner.MAX_PARALLEL_BUILD_JOBS = BUILD_SLOTS
         runner = cocotb_runner.get_runner("verilator")
 
         # Between the simulator's C++ generation and make, unchanged files get
@@ -208,10 +223,14 @@ class Model:
         commands = runner._build_command
 
         def build_commands():
-            generate, *rest = commands()
+            generate, make = commands()
             keep = [sys.executable, str(pathlib.Path(__file__).resolve()), "--keep-times",
                     str(self.build_dir)]
-            return [generate, keep, *rest]
+            shared = "--jobserver-auth=" in os.environ.get("MAKEFLAGS", "")
+            jobs = [] if shared else ["-j", str(BUILD_SLOTS)]
+            make = [word for index, word in enumerate(make)
+                    if word != "-j" and make[index - 1] != "-j"]
+            return [generate, keep, make + jobs + (QUICK if self.quick else OPTIMIZE)]
 
         runner._build_command = build_commands
         snapshot_generated(self.build_dir)
@@ -237,6 +256,12 @@ class Model:
         request = {"module": module, "name": name, "top": self.top, "build": self.build_kind,
                    "build_dir": str(self.build_dir), "results": str(results_xml),
                    "log": str(log_file), "seed": seed, "python_path": self.python_path}
+        if self.coverage:
+            points = COVERAGE / f"{self.name}-{self.build_kind}" / f"{label}.dat"
+            points.parent.mkdir(parents=True, exist_ok=True)
+            if points.exists():
+                points.unlink()
+            request["coverage"] = str(points)
         note = ""
         child = subprocess.Popen([sys.executable, str(pathlib.Path(__file__).resolve()), "--child",
                                   json.dumps(request)], cwd=ROOT, stdout=subprocess.PIPE,
@@ -267,6 +292,9 @@ def child(request):
     from cocotb_tools.runner import get_runner
     seed = request["seed"]
     environment = {"NDP_BUILD": request["build"], "COCOTB_REDUCED_LOG_FMT": "1"}
+    plusargs = [f"+verilator+seed+{seed}", "+verilator+rand+reset+2"]
+    if request.get("coverage"):
+        plusargs.append(f"+verilator+coverage+file+{request['coverage']}")
     try:
         get_runner("verilator").test(
             test_module=request["module"], hdl_toplevel=request["top"],
@@ -274,7 +302,7 @@ def child(request):
             build_dir=request["build_dir"], test_dir=request["build_dir"],
             results_xml=request["results"], testcase=[request["name"]] if request["name"] else None,
             seed=seed, extra_env=environment,
-            plusargs=[f"+verilator+seed+{seed}", "+verilator+rand+reset+2"],
+            plusargs=plusargs,
             log_file=request["log"])
     except SystemExit as error:
         return int(error.code or 0)
@@ -327,6 +355,16 @@ class Jobserver:
     def __bool__(self):
         return self.read_fd is not None
 
+    def create(self, total):
+        """A jobserver of this process for its builds' make and its own scheduler."""
+        folder = tempfile.mkdtemp(prefix="ndp-jobs-")
+        atexit.register(shutil.rmtree, folder, True)
+        path = os.path.join(folder, "fifo")
+        os.mkfifo(path)
+        self.read_fd = self.write_fd = os.open(path, os.O_RDWR)
+        os.write(self.write_fd, b"+" * (total - 1))
+        os.environ["MAKEFLAGS"] = f"-j{total} --jobserver-auth=fifo:{path}"
+
     def acquire(self):
         while True:
             try:
@@ -341,7 +379,7 @@ class Jobserver:
 
 
 class Scheduler:
-    """Starts jobs by priority while their slots are free; a build holds BUILD_SLOTS.
+    """Starts jobs by priority while their slots are free.
 
     Under make, every slot past the one make gave this process is a jobserver
     token, returned as soon as it is idle.
@@ -350,6 +388,9 @@ class Scheduler:
     def __init__(self, total, implicit=True):
         self.total = total
         self.jobserver = Jobserver()
+        if not self.jobserver and total > 1:
+            self.jobserver.create(total)
+            implicit = True
         self.tokens = []
         self.own = (1 if implicit else 0) if self.jobserver else total
         self.used = 0
@@ -406,10 +447,14 @@ def run_all(models, jobs, seed, timeout, implicit=True):
     scheduler = Scheduler(jobs, implicit)
     lock = threading.Lock()
     results, figures, build_failed = [], [], []
-    try:
-        durations = json.loads(TIMES.read_text()) if TIMES.exists() else {}
-    except ValueError:
-        durations = {}
+    # The last run's times order the tests, longest first; a fresh clone takes
+    # the committed times of an earlier full run.
+    durations = {}
+    for source in (SEED_TIMES, TIMES):
+        try:
+            durations.update(json.loads(source.read_text()) if source.exists() else {})
+        except ValueError:
+            pass
     started = time.monotonic()
 
     def log(text):
@@ -455,7 +500,7 @@ def run_all(models, jobs, seed, timeout, implicit=True):
 
     # builds first, large before small
     for index, model in enumerate(models):
-        scheduler.submit(float("-inf") if index == 0 else -1e9 + index, BUILD_SLOTS, build_job,
+        scheduler.submit(float("-inf") if index == 0 else -1e9 + index, 1, build_job,
                          model)
     scheduler.wait()
 
@@ -478,6 +523,9 @@ def main():
                         help="wall-clock seconds a test may run before it fails")
     parser.add_argument("--quick", action="store_true",
                         help="build the model without C++ optimization")
+    parser.add_argument("--coverage", action="store_true",
+                        help="build with line, branch and cover-point counters; each test writes "
+                             "build/coverage/MODEL/TEST.dat")
     parser.add_argument("--no-own-slot", action="store_true",
                         help="under make, take every slot from the jobserver")
     parser.add_argument("--build-only", action="store_true", help="build the models, run no test")
@@ -505,8 +553,15 @@ def main():
 
     # Unoptimized C++ builds in less than half the time and runs about half as
     # fast, which suits a model that runs one short test.
+    # Coverage models have their own folders, so switching between the two
+    # kinds does not rebuild either.
+    if args.coverage and args.all and COVERAGE.exists():
+        shutil.rmtree(COVERAGE)
     for model in models:
         model.quick = args.quick
+        if args.coverage:
+            model.coverage = True
+            model.build_dir = model.build_dir.with_name(model.build_dir.name + "-cov")
         if args.build_only:
             model.modules = []
 
