@@ -10,16 +10,16 @@ SHELL     := /bin/bash
 
 include tools/tools.mk
 
-.PHONY: all ci ci-targets lint test elab synth model mutants clean
+.PHONY: all ci ci-targets lint test test-suite coverage elab synth model mutants clean
 
 all: ci
 
 # CONTINUOUS INTEGRATION
-# The four targets run at once and share JOBS cores through the make
-# jobserver. Lint and elab print when they end (-O), test and mutants as they
+# The targets run at once and share JOBS cores through the make jobserver.
+# Lint, elab and coverage print when they end (-O), test and mutants as they
 # go with their lines marked, -k lets every target finish, and the summary
-# gives each one's status and wall time, then the test and mutant counts
-# (lint and elab count one each).
+# gives each one's status and wall time, then the test, coverage and mutant
+# counts (lint and elab count one each).
 ci:
 	@rm -rf $(BUILD_DIR)/ci
 	@mkdir -p $(BUILD_DIR)/ci
@@ -27,7 +27,7 @@ ci:
 	$(MAKE) --no-print-directory -k -O -j$(JOBS) ci-targets; status=$$?; \
 	echo "---- ci summary ($(JOBS) cores)"; \
 	passed=0; failed=0; \
-	for target in lint test elab mutants; do \
+	for target in lint test elab coverage mutants; do \
 	  if [ -f $(BUILD_DIR)/ci/$$target ]; then cat $(BUILD_DIR)/ci/$$target; \
 	  else echo "$$target: did not finish"; status=1; fi; \
 	  counts=$$(grep -E '^[0-9]+ passed, [0-9]+ failed' $(BUILD_DIR)/ci/$$target.log 2>/dev/null | tail -1); \
@@ -42,7 +42,7 @@ ci:
 	echo "$$passed passed, $$failed failed"; \
 	exit $$status
 
-ci-targets: lint test elab mutants
+ci-targets: lint test elab coverage mutants
 
 # timed(name, command): runs the command with its lines marked by the name,
 # records its status and wall time
@@ -62,8 +62,19 @@ lint-%:
 	$(SLANG) --top ndp_top -f rtl/$*.f -f rtl/chk.f
 
 # TESTS
-test:
-	+@$(call timed,test,$(PYTHON) dv/run.py --all --timeout 1800)
+# One run of the suite on models with coverage counters serves both targets.
+# The run itself always succeeds, so coverage is reported even when a test
+# fails, and test then takes the run's status.
+test: test-suite
+	@grep -q '^test: ok' $(BUILD_DIR)/ci/test
+
+test-suite:
+	+@( $(call timed,test,$(PYTHON) dv/run.py --all --coverage --timeout 1800) ) || true
+
+# COVERAGE
+# Line and branch figures per unit and cover-point hits of the test run.
+coverage: test-suite
+	@$(call timed,coverage,$(PYTHON) dv/coverage/report.py)
 
 # SYNTHESIS ELABORATION
 elab:
