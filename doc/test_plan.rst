@@ -453,6 +453,36 @@ Unit tests
      - the bucket tag and flow record packed and unpacked at every field's
        limits (B3)
 
+Coverage
+--------
+
+``make test`` builds every model with the simulator's line and cover-point
+counters, and each test writes its counts to
+``build/coverage/MODEL-BUILD/TEST.dat``. ``make coverage`` then merges the
+files of both builds and the unit testbenches with ``verilator_coverage`` and
+prints the line and branch figures of each unit and of the whole design,
+followed by the hit count of every cover property in the bound checkers.
+One run of the suite serves both targets. The counters slowed four
+small-build tests by 14% to 55% (18% when the two models ran side by side),
+which costs less than a second run of the suite.
+
+We count the design RTL only: ``rtl/`` without the checkers in ``rtl/chk``,
+and none of the testbench wrappers in ``dv/``. A line is hit when a test
+runs a statement block that holds it. Both arms of every ``if`` and ``?:``
+are branches, and case items count as lines. A continuous assignment
+without a conditional operator carries no point and is not counted. Points
+are added over both builds, so logic that one build's parameters leave out
+is hit by the other.
+
+The target is 90% of the lines and 90% of the branches of each unit (parse,
+pbuf, flow, tcp, disp, scan, act, regs, and common/top for the shared
+blocks, interfaces and ``ndp_top``) and of the whole design. Every
+exclusion stands in ``dv/coverage/exclusions.txt`` with its reason. A unit
+below the target, or a cover point that no test hits, fails the target
+unless ``dv/coverage/known_misses.txt`` lists it with its figure and
+reason, in which case it is reported as a known miss. Sources annotated
+with the count of every point are written to ``build/coverage/annotated``.
+
 Planned tests
 -------------
 
