@@ -60,8 +60,11 @@ def model_folder(unit):
 
 
 def test_command(test, jobs, timeout):
-    # unit:NAME[:MODULE.TEST] or top:MODULE[.TEST], always on the small build
-    command = [sys.executable, "dv/run.py", "--build", "small", "--quick", "--no-own-slot",
+    # unit:NAME[:MODULE.TEST] or top:MODULE[.TEST], always on the small build.
+    # The models are optimized although a mutant recompiles its changed files:
+    # row M00 took 44 s to build and 677 s to fail its test unoptimized, and
+    # 53 s and 75 s optimized.
+    command = [sys.executable, "dv/run.py", "--build", "small", "--no-own-slot",
                "--jobs", str(jobs), "--timeout", str(timeout)]
     unit = model_of(test)
     selection = test.partition(":")[2]
@@ -82,7 +85,7 @@ def copy_tree(target):
 def build_base(unit, jobs):
     """The unmutated model of a copy, built once; every mutant of it starts from its objects."""
     base = WORK / "base"
-    command = [sys.executable, "dv/run.py", "--build", "small", "--quick", "--build-only",
+    command = [sys.executable, "dv/run.py", "--build", "small", "--build-only",
                "--no-own-slot", "--jobs", str(jobs)] + (["--unit", unit] if unit else [])
     result = subprocess.run(command, cwd=base, capture_output=True, text=True)
     (base / f"build-{unit or 'top'}.log").write_text(result.stdout + result.stderr)
