@@ -551,8 +551,8 @@ def main():
     else:
         models.append(top_model(args.build, args.test, args.filelist))
 
-    # Unoptimized C++ builds in less than half the time but can run several
-    # times slower, which suits only a model that runs one short test.
+    # Unoptimized C++ builds faster but can run several times slower, which
+    # suits only a model that runs one short test.
     # Coverage models have their own folders, so switching between the two
     # kinds does not rebuild either.
     if args.coverage and args.all and COVERAGE.exists():
