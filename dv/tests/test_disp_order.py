@@ -4,9 +4,8 @@ import cocotb
 import pyuvm
 from cocotb.triggers import ClockCycles
 
-from model import frames
 from tb.env import CACHE_SETS, NdpTest, TestFailure
-from tb.traffic import Connection
+from tb.traffic import Connection, v4_key
 
 
 def pick_flows(model, rng, accept, count, subnet):
@@ -14,9 +13,9 @@ def pick_flows(model, rng, accept, count, subnet):
     chosen = []
     while len(chosen) < count:
         index = rng.getrandbits(16)
-        connection = Connection(f"10.{subnet}.{index >> 8 & 0x3F}.{index & 0xFF}", "10.99.3.1",
-                                rng.randrange(1024, 65535), 443, rng=rng)
-        bucket = model.bucket_of(frames.decode(connection.build(0, "S")).segment.key)
+        client, client_port = f"10.{subnet}.{index >> 8 & 0x3F}.{index & 0xFF}", rng.randrange(1024, 65535)
+        connection = Connection(client, "10.99.3.1", client_port, 443, rng=rng)
+        bucket = model.bucket_of(v4_key(client, "10.99.3.1", client_port, 443))
         if accept(bucket):
             chosen.append((connection, bucket))
     return chosen

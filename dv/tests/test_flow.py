@@ -12,7 +12,7 @@ from model import frames, layout
 from model.frames import RSN_FRAGMENT, RSN_DEEP_HDR, RSN_TTL, RSN_MIDSTREAM
 from tb import regs
 from tb.env import BUCKET_BASE, RECORD_BASE, SMALL, NdpTest, TestFailure
-from tb.traffic import Connection, arp_like_frame, pad, udp_frame
+from tb.traffic import Connection, arp_like_frame, pad, udp_frame, v4_key
 
 
 def conversation(connection, chunks):
@@ -274,9 +274,13 @@ def flows_in_one_set(model, count, sets, rng, v6=False):
     while len(chosen) < count:
         index = rng.getrandbits(16)
         client = f"2001:db8::{index:x}" if v6 else f"10.{20 + (index >> 8 & 0x3F)}.{index & 0xFF}.1"
-        connection = Connection(client, "10.99.0.1" if not v6 else "2001:db8:ffff::1",
-                                rng.randrange(1024, 65535), 80, v6=v6, rng=rng)
-        bucket = model.bucket_of(frames.decode(connection.build(0, "S")).segment.key)
+        server = "10.99.0.1" if not v6 else "2001:db8:ffff::1"
+        client_port = rng.randrange(1024, 65535)
+        connection = Connection(client, server, client_port, 80, v6=v6, rng=rng)
+        if v6:
+            bucket = model.bucket_of(frames.decode(connection.build(0, "S")).segment.key)
+        else:
+            bucket = model.bucket_of(v4_key(client, server, client_port, 80))
         if target is None:
             target = bucket % sets
         if bucket % sets == target and per_bucket.get(bucket, 0) < 3:
@@ -359,9 +363,9 @@ def flows_in_one_bucket(model, count, rng):
     target = None
     while len(chosen) < count:
         index = rng.getrandbits(16)
-        connection = Connection(f"10.{100 + (index >> 8 & 0x3F)}.{index & 0xFF}.7", "10.99.1.1",
-                                rng.randrange(1024, 65535), 443, rng=rng)
-        bucket = model.bucket_of(frames.decode(connection.build(0, "S")).segment.key)
+        client, client_port = f"10.{100 + (index >> 8 & 0x3F)}.{index & 0xFF}.7", rng.randrange(1024, 65535)
+        connection = Connection(client, "10.99.1.1", client_port, 443, rng=rng)
+        bucket = model.bucket_of(v4_key(client, "10.99.1.1", client_port, 443))
         if target is None:
             target = bucket
         if bucket == target:
@@ -402,9 +406,9 @@ def flows_in_set_not_bucket(model, count, bucket, sets, rng):
     chosen = []
     while len(chosen) < count:
         index = rng.getrandbits(16)
-        connection = Connection(f"10.{160 + (index >> 8 & 0x3F)}.{index & 0xFF}.9", "10.99.2.1",
-                                rng.randrange(1024, 65535), 443, rng=rng)
-        other = model.bucket_of(frames.decode(connection.build(0, "S")).segment.key)
+        client, client_port = f"10.{160 + (index >> 8 & 0x3F)}.{index & 0xFF}.9", rng.randrange(1024, 65535)
+        connection = Connection(client, "10.99.2.1", client_port, 443, rng=rng)
+        other = model.bucket_of(v4_key(client, "10.99.2.1", client_port, 443))
         if other % sets == bucket % sets and other != bucket:
             chosen.append(connection)
     return chosen
