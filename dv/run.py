@@ -189,6 +189,7 @@ class Model:
         self.testcases = testcases
         self.quick = False
         self.coverage = False
+        self.build_jobs = None
 
     def tests(self):
         out = []
@@ -228,6 +229,8 @@ class Model:
                     str(self.build_dir)]
             shared = "--jobserver-auth=" in os.environ.get("MAKEFLAGS", "")
             jobs = [] if shared else ["-j", str(BUILD_SLOTS)]
+            if self.build_jobs:
+                jobs = ["-j", str(self.build_jobs)]
             make = [word for index, word in enumerate(make)
                     if word != "-j" and make[index - 1] != "-j"]
             return [generate, keep, make + jobs + (QUICK if self.quick else OPTIMIZE)]
@@ -546,6 +549,12 @@ def main():
             models.append(top_model(build_kind, None, None))
             for unit in sorted(path.name for path in UNITS.glob("*") if (path / "files.f").exists()):
                 models.append(unit_model(unit, build_kind, None))
+
+        # The large top-level model and its tests set the run's length. Its
+        # make takes its own compile jobs beside the jobserver, because from a
+        # shared jobserver it got one job most of the time while the other
+        # builds, the tests and the mutants held the tokens.
+        models[0].build_jobs = jobs
     elif args.unit:
         models.append(unit_model(args.unit, args.build, args.test))
     else:
