@@ -483,6 +483,50 @@ unless ``dv/coverage/known_misses.txt`` lists it with its figure and
 reason, in which case it is reported as a known miss. Sources annotated
 with the count of every point are written to ``build/coverage/annotated``.
 
+One ``make ci`` run on 8 cores, with 270 test runs of both builds and the
+unit testbenches, measured the figures below with ``make coverage``. No
+exclusion was needed, every unit met the target and each of the nine cover
+properties was hit (the fewest hits, two, at ``c_frame_cut`` of the parse
+checker). At most ten lines a file are not hit, the most in
+``ndp_tcp_rules.sv`` and ``ndp_flow_mshr.sv``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - unit
+     - lines
+     - branches
+   * - parse
+     - 98.5% (596 of 605)
+     - 96.2% (150 of 156)
+   * - pbuf
+     - 100.0% (143 of 143)
+     - 100.0% (70 of 70)
+   * - flow
+     - 98.8% (1,173 of 1,187)
+     - 98.6% (351 of 356)
+   * - tcp
+     - 97.5% (398 of 408)
+     - 98.1% (102 of 104)
+   * - disp
+     - 99.5% (546 of 549)
+     - 99.0% (190 of 192)
+   * - scan
+     - 98.7% (524 of 531)
+     - 97.8% (182 of 186)
+   * - act
+     - 98.8% (582 of 589)
+     - 96.5% (195 of 202)
+   * - regs
+     - 99.7% (380 of 381)
+     - 98.0% (96 of 98)
+   * - common/top
+     - 97.5% (117 of 120)
+     - 92.0% (46 of 50)
+   * - all
+     - 98.8% (4,459 of 4,513)
+     - 97.7% (1,382 of 1,414)
+
 Planned tests
 -------------
 
