@@ -2,107 +2,113 @@ Known issues
 ============
 
 Each line gives an open item and its reason. Every feature of the
-requirements is built. What remains are targets without their test, faults
-found by review or test that are not fixed yet, gaps in verification,
-timing and the limits of the specification.
-
-Targets without a test
-----------------------
-
-* The 50 Gb/s IMIX target of the large build (1,024 flows, 32 of them
-  backlogged, 200,000 cycles, misses from a table larger than the cache) and
-  the 10 Gb/s target of the small build have no test. The dispatch part of
-  review case B5 (per-engine load and queue depth with backlogged flows) is
-  shown by ``test_load.LoadSpreadTest``.
-* The 30% random-SYN target has no line-rate test of its own.
-  ``test_flow_table.SynFloodTest`` shows the rule (no established flow loses
-  its context or a packet) with egress backpressure, and
-  ``test_swap.SwapPauseRandomSynTest`` runs the mix during a swap.
+requirements is built. What remains are faults found by review that are not
+fixed yet, gaps in verification, timing, CI time and the limits of the
+specification.
 
 Open faults
 -----------
 
 * A load that ends with an error response during the swap pause leaves the
   rows partly written, and scanning resumes on them until software loads an
-  image again (review row D12, ``test_races.SwapRowErrorTest`` fails).
-* ``test_races.CoalescedOverHeldTest`` (review row D7) fails because the
-  test registers the held segments ahead of the resend that fills their gap,
-  so the scoreboard's order check flags the resend leaving first, and in the
-  small build it expects jumbo segments past the 128-cell pool to be held.
-  The design frees held segments that an in-order segment covers and caps a
-  cache entry's held cells at 220. The model has neither rule yet.
-* No test checks that every pin count returns to zero when the block is
-  idle.
-* While a bucket is full and fails open, a cached flow whose bucket shares
-  a pseudo-direction with busy untracked traffic waits for those untracked
-  jobs each time its queue turns non-empty, although it has no order with
-  them (review row D3; ``test_races.UntrackedWaitTest`` measured a wait of
-  two untracked jumbo scans). Taking the ticket once per cache entry at its
-  fill would confine the wait to flows installed while the pseudo-direction
-  is busy.
+  image again (review row D12, ``test_races.SwapRowErrorTest`` fails). The
+  fix (a scan halted state in which data jobs are reset as by a reset rule,
+  rows D15 to D36) has passed its design review and is not built yet.
+* A job of a blocked direction that lies wholly before the block point is
+  forwarded unscanned, so a retransmission of a clean segment with other
+  bytes leaves unverified (review row D28). The reviewed fix drops every
+  payload or FIN job of a blocked direction with ``BLOCKED`` and is not built
+  yet. No test shows the case.
+* A reconnection on the tuple of a blocked flow keeps the blocked state once
+  the row D28 fix is built, unless the new connection's scan reset clears it
+  (row D31, part of the same fix).
 
 Verification gaps
 -----------------
 
-* Line and branch coverage and the formal proofs are not run.
-* Mutants M28 and M23 are waived: each extra loop turn drives an index that
-  the array does not have, which simulation and synthesis both discard.
-* Mutant M31 survives every test tried, ``test_mutants.LastBeatWaitTest``
-  included, and is listed in ``dv/mutants/known_survivors.txt`` so that it
-  does not fail ``make mutants``. It loads the frame-done registers of
-  ndp_pbuf_wr also on a last beat that waits. Those registers are read only
-  in the cycle after a last beat is taken, and both versions load them at
-  that take, so we hold it to be equivalent, but it is not proved and both
-  waivers are in use.
-* Mutant M25 (an MSHR allocation of a new miss turned off in
-  ndp_flow_tags) survives ``test_flow_unit.new_flow_then_hits`` and
-  ``test_flow.HandshakeAlertCloseTest`` since the miss path was
-  restructured. It is listed in ``dv/mutants/known_survivors.txt`` and has
-  not been analysed.
-* Mutant rows M14, M20 and M34 left the table because their lines no
-  longer exist (the segment-end update, the engines' pause and the
-  dispatcher's pick were rebuilt). M32
-  follows its line into ndp_flow_park, where the split of the MSHR file
-  moved it.
-* ``make ci`` took 39 minutes on 8 cores with other jobs loading the
-  machine, far above the ten-minute aim. The large top-level build and the
-  36 mutant builds set the time.
-* The RST checker accepts RST alone or RST with ACK, any TTL, IPv4 ID and
-  padding, which is wider than the fields the specification now fixes.
-* The model does not predict the hit and miss counters.
-* The RST model does not load a direction's end from the job's N at a
-  verdict that finds it not valid, and still falls back to the offending
-  segment's sequence. ``test_races.PickupDropThenResetTest`` puts the loaded
-  end into the expected RSTs itself.
-* Random traffic sends its reconnections only once every packet of the old
-  connection has left, so a reconnecting SYN that meets the old connection's
-  pins (and is ``CLOSED``) is shown by directed tests only.
-* After a reset verdict in random traffic the scoreboard accepts ``CLOSED``
-  for any later packet of the flow, without checking that once one packet
-  met the closed flow every later one does.
+* The dispatcher's formal proofs (one engine a direction, arrival order)
+  are bounded at depth 20, which reaches the first commands of both engines
+  but no second service period of a direction.
+* The out-of-order release proof and the pin proof are bounded at depth 7
+  (one hold, its gap filler and the release). The pin proof lets operations
+  reach only the watched set and one other, with no table clear.
+* The packet-buffer proof uses a pool of 4 cells and leaves the beat reads
+  and the packet table idle. With 8 cells the induction step did not finish
+  in several minutes.
+* The miss bound is proved only for a window with no competing MSHR or
+  overflow list, no repark, a victim found and no table error. Longer waits
+  are checked by ``a_miss_done`` in simulation only. Its harness names
+  private state codes and registers of ``ndp_flow_mshr_entry``, so a change
+  there must be copied into it.
+* The dispatcher proofs let a handle be reused as soon as an engine takes
+  its command, offer no held segments and model the engines.
+* The equivalence of mutant M31 holds only while the frame report and the
+  metadata write are read in cycles with their strobe, which ndp_parse and
+  the metadata RAM do today. Mutants M23 and M28 are the two waivers: each
+  extra loop turn drives an index that the array does not have.
+* No register shows the pin counts. ``test_traffic.IdlePinsTest`` sees them
+  only through the aging sweep, which skips a pinned way, so it covers the
+  cache entries of flows left in the table after traffic, not entries freed
+  earlier.
+* The model predicts hits and misses exactly only once a packet of the flow
+  has left since its fill, in a set that has had at most four flows since
+  the table clear, with the sweep off. Other lookups may count either way,
+  which is most of them in random traffic. The tests count each TCP lookup
+  once, a parked one included, and a re-entry not at all. The specification
+  does not say how these two are counted.
+* In random traffic almost every early reconnecting SYN meets the old pins
+  (1 of 52 opened). The new-connection outcome is shown by
+  ``test_races.ReconnectPinRaceTest``.
+* After a reset verdict, among the dropped packets after the last packet of
+  the flow that left, the single cut to ``CLOSED`` is enforced only after a
+  packet that can only have been ``CLOSED``. Where several could each be
+  ``CLOSED`` or their own drop, the counters accept any mix.
+* Outside random traffic, the model keeps ``RULE`` for a drop-rule verdict
+  decided after its flow's reset verdict, where the specification gives
+  ``RESET_FLOW``. No directed test meets this case.
+* The 32 backlogged flows of the IMIX target are greedy senders at the line
+  rate's share, about 1.3 Gb/s each, below one engine's rate. A backlog that
+  lasts is shown by ``test_load.LoadSpreadTest`` at the full ingress rate.
+* The line-rate targets reach at most 7 misses in flight in the large build
+  and 4 in the small one. No target test runs the budget of about 15 misses
+  in flight when every packet misses.
+* The packet buffer's high-water mark in the target tests comes from reading
+  ``FREE_CELLS`` every 256 cycles, so a shorter peak can be missed.
+* ``test_traffic.LatencyTest`` assumes back-to-back egress beats and reads
+  1,539 cycles where the port handshakes give 1,534, which
+  ``test_targets.CachedLatencyTest`` measures.
+* The aging sweep's MSHR allocation has no mutant row. Rows whose old text
+  appears on several nearby lines can drift onto the wrong line when rows are
+  moved, as M25 once did.
+* ``ndp_tcp_rules`` keeps a local loop that may be a one-hot-to-index copy.
 * The Murphi models were not run again after the aging sweep and the
   write-back merge were built. ``doc/model.rst`` says where the sweep of the
   RTL differs from the model.
 
+CI time
+-------
+
+* About half of each test's wall time is Python scheduling in the testbench
+  (per-cycle coroutines, and the DRAM model's handling of the table clear's
+  bucket writes).
+* ``test_targets.ImixLineRateTest`` takes about 12 minutes in the large
+  build and ``test_races.SweepRetireRaceTest`` about 13 with the coverage
+  counters, which slow the tests by 14% to 55%.
+
 Timing
 ------
 
-* The large build meets 400 MHz only by the synthesis layout estimate, with
-  2 ps to spare (``make synth``). With ideal clocks and unbuffered wide nets
-  these paths miss: the per-entry segment-end update of ndp_act by 1,253 ps,
-  the table error flag into the MSHR arbiter of ndp_flow by 1,161 ps, the
-  direction stamp of the out-of-order table by 523 ps, the write-back engine
-  into the AXI write address slice by 170 ps, the TCP check stage by 144 ps,
-  the job decision at a scan engine's queue head by 132 ps and an address
-  compare in ndp_parse by 99 ps. Two attempts were made at the earlier
-  misses of the MSHR response path, the image loader, the dispatcher's queue
-  address and a table copy's macro address, which now meet the clock. The
-  paths above appeared with the features of this release. The table error
-  flag has since been taken out of the resolver's arbiter requests, which
-  synthesis has not timed yet. Layout has not been run, so no figure is
-  confirmed.
-* The write-address select of ``ndp_ram_dp`` sits in the DFA table loop; the
-  loop still closes with +643 ps unbuffered.
+* The large build meets 400 MHz by the synthesis layout estimate with 29 ps
+  to spare (``make synth``). With ideal clocks and unbuffered wide nets
+  these paths miss: the MSHR state update of ndp_flow by 1,092 ps, the
+  out-of-order table's hold decision in ndp_disp by 508 ps (a registered
+  apply would close it but shift the table's ports by a cycle and halve its
+  rate for looked-up jobs), and the RST generator's end FIFO in ndp_act by
+  60 ps. Paths that no change touched moved by up to 200 ps between runs.
+  Layout has not been run, so no figure is confirmed.
+* The write address path of the AXI arbiter starts at the write-back
+  engine's address adder in ndp_flow and gave -37 to +164 ps over three
+  runs. Registering that address would settle it.
 
 Limits of the specification
 ---------------------------
@@ -118,11 +124,6 @@ Limits of the specification
 * The hold timeout runs per direction from its last release, so a segment
   deep in a list that keeps moving can stay held longer than
   ``TIMEOUT_HOLD`` ticks.
-* The order in ndp_tcp between a released segment and later segments of its
-  flow is free.
-* The aging sweep judges idle time modulo 2^16 ticks, so software must keep
-  each timeout plus one sweep pass under 2^16 ticks (review row D6).
-* IPv6 flows of one bucket whose keys differ only in the bits kept in the
-  record cost up to four record reads on a miss.
-* Software must not load more images than the generation counts (256) within
-  one flow idle timeout.
+* Software keeps the idle timeout plus one sweep pass under 2^16 ticks, or
+  a dead flow is seen at the same idle time on every visit and never
+  retired (review row D6).
