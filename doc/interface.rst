@@ -540,12 +540,25 @@ cell count (cells of accepted packets not yet released).
   ``STATUS.clear_busy`` falls), so misses during the clear take the full
   table outcome too. An error on one of the clear's own writes keeps it set.
 * Packets of a flow keep their order when it moves from untracked to
-  tracked. A tracked packet that finds no other packet of its flow direction
-  waiting for an engine is not given to an engine until every untracked
-  packet queued before it on its bucket's pseudo-direction (bucket bits
-  [2:0]) has its verdict. A tracked packet queued behind another packet of
-  its direction follows that packet, and untracked packets queued after a
+  tracked. A flow can have untracked packets only while it has no cache
+  entry, so only a freshly installed entry is held back. While an entry is
+  fresh, a tracked packet of it that finds no other packet of its flow
+  direction waiting for an engine is not given to an engine until every
+  untracked packet queued before it on its bucket's pseudo-direction (bucket
+  bits [2:0]) has its verdict. A packet of an entry that is not fresh never
+  waits for untracked packets. A tracked packet queued behind another packet
+  of its direction follows that packet, and untracked packets queued after a
   tracked packet never delay it.
+* The dispatcher keeps one fresh bit per cache entry. Every install sets it:
+  a new flow, a pickup, a refill from DRAM and a merge from the write-back
+  buffer. The install is reported by entry index whether or not the
+  installing packet becomes a job (an RST that picks up a flow and is
+  dropped as ``RST_INEXACT`` still sets the bit), and the report reaches the
+  dispatcher before the entry's first job. The bit clears when a waiting
+  packet of either direction of the entry is released, or when a packet of
+  the entry arrives while no untracked packet of its pseudo-direction is
+  undecided. A packet's place in the wait is taken at its own arrival and
+  held only while it waits.
 
 Aging sweep
 ~~~~~~~~~~~

@@ -312,7 +312,7 @@ package ndp_pkg;
     logic      last;      // last job of the service period
   } eng_cmd_t;
 
-  // ENTRY FILLED (ndp_flow to ndp_act, no backpressure)
+  // ENTRY FILLED (ndp_flow to ndp_act and ndp_disp, no backpressure)
   typedef struct packed {
     logic [ENTRY_W-1:0] entry;
     logic [1:0]         nxt_valid; // direction synchronized in the record

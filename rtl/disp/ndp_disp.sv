@@ -3,17 +3,19 @@ module ndp_disp
   import ndp_pkg::*;
   import ndp_disp_pkg::*;
 (
-    input  logic                        clk,
-    input  logic                        rst_n,
-    input  cfg_t                        cfg,
-    input  logic           [TIME_W-1:0] now,
-           ndp_hs_if.dst                job,
-           ndp_ptab_if.src              ptab,
-           ndp_sctx_if.src              sctx,
-           ndp_eng_if.disp              eng,
-           ndp_hs_if.src                reentry,
-           ndp_hs_if.src                disp_cmd,
-    output logic                        held_evt
+    input  logic                         clk,
+    input  logic                         rst_n,
+    input  cfg_t                         cfg,
+    input  logic           [ TIME_W-1:0] now,
+           ndp_hs_if.dst                 job,
+           ndp_ptab_if.src               ptab,
+           ndp_sctx_if.src               sctx,
+           ndp_eng_if.disp               eng,
+           ndp_hs_if.src                 reentry,
+           ndp_hs_if.src                 disp_cmd,
+    input  logic                         fill_valid,
+    input  logic           [ENTRY_W-1:0] fill_entry,
+    output logic                         held_evt
 );
 
   localparam int WR_FIFO_DEPTH = 8;
@@ -83,9 +85,10 @@ module ndp_disp
   );
 
   // ORDER BEHIND UNTRACKED JOBS
-  // A tracked job is ticketed against its bucket's pseudo-direction, so
-  // a flow that has just left fail-open cannot overtake its own untracked
-  // packets.
+  // A job of a freshly filled entry is ticketed against its bucket's
+  // pseudo-direction, so a flow that has just left fail-open cannot overtake
+  // its own untracked packets.
+  logic                order_take;
   logic [PSEUDO_W-1:0] job_bucket;
   logic                order_gate;
   logic [TICKET_W-1:0] order_ticket;
@@ -107,6 +110,10 @@ module ndp_disp
       .op_valid     (q_valid && init_done),
       .op           (q_req.op),
       .op_dir       (q_req.dir_index),
+      .fill_valid   (fill_valid),
+      .fill_entry   (fill_entry),
+      .arrive_take  (order_take),
+      .arrive_entry (job.data.entry),
       .arrive_pseudo(job_bucket),
       .arrive_gate  (order_gate),
       .arrive_ticket(order_ticket),
@@ -151,6 +158,7 @@ module ndp_disp
   assign other_request = wake_request || (|slot_request);
   assign enq_grant     = enq_request && (enq_turn || !other_request);
   assign wake_grant    = wake_request && !enq_grant;
+  assign order_take    = enq_grant && !job.data.pseudo;
 
   ndp_rr_arb #(
       .N(ENGINES)

@@ -1,4 +1,4 @@
-// Holds tracked directions back behind earlier untracked jobs of their bucket.
+// Holds freshly filled entries back behind earlier untracked jobs of their bucket.
 module ndp_disp_order
   import ndp_pkg::*;
   import ndp_disp_pkg::*;
@@ -11,7 +11,13 @@ module ndp_disp_order
     input qop_e             op,
     input logic [DIR_W-1:0] op_dir,
 
+    // ENTRY FILLED IN THE FLOW UNIT
+    input logic               fill_valid,
+    input logic [ENTRY_W-1:0] fill_entry,
+
     // TICKET OF THE JOB AT THE INPUT
+    input  logic                arrive_take,    // tracked job enqueued
+    input  logic [ ENTRY_W-1:0] arrive_entry,
     input  logic [PSEUDO_W-1:0] arrive_pseudo,
     output logic                arrive_gate,
     output logic [TICKET_W-1:0] arrive_ticket,
@@ -64,8 +70,59 @@ module ndp_disp_order
     end
   end
 
-  assign arrive_gate   = (queued_count[arrive_pseudo] != decided_count[arrive_pseudo]);
+  // FRESH ENTRIES
+  // Only a flow just installed can have untracked jobs of its own in
+  // flight, so only its entry waits. The bit clears when a job of the entry
+  // finds nothing undecided on arrival or passes its wait, since no untracked
+  // job of a cached flow can follow. A fill never meets a clear of its own
+  // entry (the entry is unpinned at a fill), but the fill wins anyway.
+  logic [CACHE_ENTRIES-1:0] fresh;
+  logic                     fill_q;
+  logic [      ENTRY_W-1:0] fill_entry_q;
+  logic                     undecided_any;
+  logic                     clear_valid;
+  logic [      ENTRY_W-1:0] clear_entry;
+  logic                     wake_take;
+  logic [        ENTRY_W:0] wake_tracked;
+
+  // The report crosses from the flow unit, so it is registered once here. It
+  // still lands long before the entry's first job, which has the record
+  // store and ndp_tcp to pass.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      fill_q <= 1'b0;
+    end else begin
+      fill_q <= fill_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (fill_valid) begin
+      fill_entry_q <= fill_entry;
+    end
+  end
+
+  assign undecided_any = (queued_count[arrive_pseudo] != decided_count[arrive_pseudo]);
+  assign arrive_gate   = fresh[arrive_entry] && undecided_any;
   assign arrive_ticket = queued_count[arrive_pseudo];
+
+  // Wakes and enqueues are never granted in one cycle, so they share a port.
+  assign wake_take     = wake_valid && wake_grant;
+  assign clear_valid   = (arrive_take && !undecided_any) || wake_take;
+  assign clear_entry   = arrive_take ? arrive_entry : wake_tracked[ENTRY_W:1];
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      fresh <= '0;
+    end else begin
+      if (clear_valid) begin
+        fresh[clear_entry] <= 1'b0;
+      end
+      if (fill_q) begin
+        fresh[fill_entry_q] <= 1'b1;
+      end
+    end
+  end
 
   // WAIT FIFOS
   // Tickets rise along each FIFO, so only its head is compared. A head has
@@ -122,7 +179,6 @@ module ndp_disp_order
   end
 
   // WAKE PICK
-  logic [      ENTRY_W:0] wake_tracked;
   /* verilator lint_off UNUSEDSIGNAL */
   logic [   PSEUDO_W-1:0] wake_pseudo;
   logic [PSEUDO_DIRS-1:0] wake_done;

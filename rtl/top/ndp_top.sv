@@ -278,17 +278,19 @@ module ndp_top
   );
 
   ndp_disp u_disp (
-    .clk     (clk),
-    .rst_n   (rst_n),
-    .cfg     (cfg),
-    .now     (now),
-    .job     (job),
-    .ptab    (ptab),
-    .sctx    (sctx),
-    .eng     (eng),
-    .reentry (reentry),
-    .disp_cmd(disp_cmd),
-    .held_evt(held_evt)
+    .clk       (clk),
+    .rst_n     (rst_n),
+    .cfg       (cfg),
+    .now       (now),
+    .job       (job),
+    .ptab      (ptab),
+    .sctx      (sctx),
+    .eng       (eng),
+    .reentry   (reentry),
+    .disp_cmd  (disp_cmd),
+    .fill_valid(fill_valid),
+    .fill_entry(fill.entry),
+    .held_evt  (held_evt)
   );
 
   ndp_scan u_scan (
