@@ -44,7 +44,12 @@ module ndp_disp_chk
     input eng_cmd_t               cmd           [ENGINES],
     input logic     [ENGINES-1:0] done_valid,
     input logic     [ENGINES-1:0] done_ready,
-    input logic     [ENGINES-1:0] release_dir
+    input logic     [ENGINES-1:0] release_dir,
+
+    // FRESH ENTRIES
+    input logic               fill_valid,
+    input logic [ENTRY_W-1:0] fill_entry,
+    input logic               enq_gate
 );
 
   // ONE ENGINE PER DIRECTION
@@ -73,6 +78,7 @@ module ndp_disp_chk
   logic [PSEUDO_W-1:0] period_pseudo[ENGINES];
 
   logic job_take;
+  logic job_enq;  // taken into a queue, not held
   logic [DIR_W-1:0] job_dir;
   logic [PSEUDO_W-1:0] job_bucket;
 
@@ -81,6 +87,7 @@ module ndp_disp_chk
 
   assign cmd_take = cmd_valid & cmd_ready;
   assign job_take = job_valid && job_ready;
+  assign job_enq  = job_take && !job_data.hold;
 
   always_comb begin
     job_dir_taken = 1'b0;
@@ -96,6 +103,70 @@ module ndp_disp_chk
       job_bucket = job_data.entry[PSEUDO_W-1:0];
     end
   end
+
+  // FRESH ENTRIES
+  // An entry is fresh from its fill until the first ticketed job of it has
+  // every untracked job before its ticket decided. Decided counts here run
+  // ahead of the dispatcher's, so the bit is never clear here while set
+  // there. An entry one of whose jobs went to an engine since its fill is
+  // no longer fresh in any count, so its jobs must never wait.
+  logic fresh_ref[CACHE_ENTRIES];
+  logic ticket_open[CACHE_ENTRIES];
+  logic [ORDER_W-1:0] entry_ticket[CACHE_ENTRIES];
+  logic served[CACHE_ENTRIES];
+  logic fresh_now;
+  logic undecided_now;
+  logic tracked_enq;
+
+  assign tracked_enq = job_enq && !job_data.pseudo;
+  assign undecided_now = untracked_accepted[job_bucket] != untracked_decided[job_bucket];
+  assign fresh_now = fresh_ref[job_data.entry] &&
+    !(ticket_open[job_data.entry] && untracked_decided[job_bucket] >= entry_ticket[job_data.entry]);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      for (int i = 0; i < CACHE_ENTRIES; i++) begin
+        fresh_ref[i]   <= 1'b0;
+        ticket_open[i] <= 1'b0;
+        served[i]      <= 1'b0;
+      end
+    end else begin
+      if (tracked_enq) begin
+        if (!fresh_now) begin
+          fresh_ref[job_data.entry] <= 1'b0;
+        end else if (!ticket_open[job_data.entry]) begin
+          ticket_open[job_data.entry]  <= 1'b1;
+          entry_ticket[job_data.entry] <= untracked_accepted[job_bucket];
+        end
+      end
+      for (int e = 0; e < ENGINES; e++) begin
+        if (cmd_take[e] && !cmd[e].job.pseudo) begin
+          served[cmd[e].job.entry] <= 1'b1;
+        end
+      end
+      if (fill_valid) begin
+        fresh_ref[fill_entry]   <= 1'b1;
+        ticket_open[fill_entry] <= 1'b0;
+        served[fill_entry]      <= 1'b0;
+      end
+    end
+  end
+
+  a_fill_unqueued :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    fill_valid |-> dir_pending[job_dir_index(1'b0, fill_entry, 1'b0)] == '0 &&
+    dir_pending[job_dir_index(1'b0, fill_entry, 1'b1)] == '0 && !(tracked_enq && job_data.entry == fill_entry));
+
+  a_fresh_waits :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    tracked_enq && fresh_now && undecided_now && dir_pending[job_dir] == '0 |-> enq_gate);
+
+  a_served_never_waits :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    tracked_enq && served[job_data.entry] |-> !enq_gate);
+
+  a_untracked_never_gated :
+  assert property (@(posedge clk) disable iff (!rst_n) job_enq && job_data.pseudo |-> !enq_gate);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -113,21 +184,21 @@ module ndp_disp_chk
         period_jobs[e] <= '0;
       end
     end else begin
-      if (job_take) begin
+      if (job_enq) begin
         if (job_data.pseudo) begin
           untracked_accepted[job_bucket] <= untracked_accepted[job_bucket] + ORDER_W'(1);
         end else begin
-          ticketed[job_data.handle] <= (dir_pending[job_dir] == '0);
+          ticketed[job_data.handle] <= (dir_pending[job_dir] == '0) && fresh_now;
           ticket[job_data.handle]   <= untracked_accepted[job_bucket];
         end
       end
       // At most one command a direction a cycle, as one engine holds it.
       for (int e = 0; e < ENGINES; e++) begin
-        if (cmd_take[e] && !(job_take && slot_dir[e] == job_dir)) begin
+        if (cmd_take[e] && !(job_enq && slot_dir[e] == job_dir)) begin
           dir_pending[slot_dir[e]] <= dir_pending[slot_dir[e]] - COUNT_W'(1);
         end
       end
-      if (job_take && !job_dir_taken) begin
+      if (job_enq && !job_dir_taken) begin
         dir_pending[job_dir] <= dir_pending[job_dir] + COUNT_W'(1);
       end
       for (int e = 0; e < ENGINES; e++) begin
@@ -267,5 +338,8 @@ bind ndp_disp ndp_disp_chk u_ndp_disp_chk (
     .cmd           (eng.cmd),
     .done_valid    (eng.done_valid),
     .done_ready    (eng.done_ready),
-    .release_dir   (eng.release_dir)
+    .release_dir   (eng.release_dir),
+    .fill_valid    (fill_valid),
+    .fill_entry    (fill_entry),
+    .enq_gate      (q_req.gate)
 );
