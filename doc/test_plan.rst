@@ -308,8 +308,22 @@ Top-level tests
        until the clear ends and the flow never resumes from its older record
        (D2)
    * - ``test_races.UntrackedWaitTest``
-     - a cached flow sharing a pseudo-direction with a fail-open flow of
-       9,216-byte frames: its extra wait is reported, order checked (D3)
+     - a flow cached before a fail-open flow of its pseudo-direction starts
+       sending 9,216-byte frames: its latency stays within a tenth of one
+       jumbo scan of its idle latency, and the untracked frames keep their
+       order (D3)
+   * - ``test_fresh_order.RstPickupOrderTest``
+     - an untracked segment A waits behind five untracked jumbos of its
+       bucket, then an RST of the same flow picks it up and is forwarded:
+       the RST leaves after A (D3)
+   * - ``test_fresh_order.DroppedPickupOrderTest``
+     - as above, but a SYN-ACK picks the flow up and is dropped as
+       ``SYN_EST``, so the install queues no job. The flow's next segment
+       hits the entry and leaves after A (D3)
+   * - ``test_fresh_order.MergeOrderTest``
+     - as above, then the flow is evicted with its record write held open
+       in DRAM, and its next segment merges it back from the write-back
+       buffer with no DRAM read. That segment leaves after A (D3)
    * - ``test_races.WritebackReorderTest``
      - a write-back held open in DRAM while the flow refills from the
        write-back buffer, advances and meets six new flows of its set: no

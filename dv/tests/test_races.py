@@ -323,8 +323,9 @@ class ClearAfterWritebackErrorTest(RaceTest):
 class UntrackedWaitTest(RaceTest):
     """D3. Fail-open flow U of a full bucket sends 9,216-byte frames, untracked on one
     pseudo-direction. Cached flow T of another bucket with the same low three bits sends a
-    short segment each time its direction is empty. The test reports T's extra wait over an
-    idle block and fails only on a per-flow order violation."""
+    short segment each time its direction is empty. T was cached before U's traffic began, so
+    it must not wait for U's scans: each latency of T with U busy must stay within a tenth of
+    one jumbo scan of its slowest idle latency. U's frames must leave in order."""
 
     watchdog_cycles = 600000
 
@@ -366,6 +367,9 @@ class UntrackedWaitTest(RaceTest):
         self.results["extra_wait"] = extra
         self.logger.info(f"T latency idle {idle}, with U busy {busy}: extra wait {extra:.0f} cycles "
                          f"on average, {max(busy) - min(idle)} at most")
+        if max(busy) - max(idle) > JUMBO_PAYLOAD // 10:
+            raise TestFailure(f"T waited behind U's untracked scans: {max(busy) - max(idle)} "
+                              f"cycles over its slowest idle latency")
 
     async def check(self):
         self.check_order(self.jumbo, "flow U")
