@@ -323,7 +323,9 @@ Top-level tests
    * - ``test_fresh_order.MergeOrderTest``
      - as above, then the flow is evicted with its record write held open
        in DRAM, and its next segment merges it back from the write-back
-       buffer with no DRAM read. That segment leaves after A (D3)
+       buffer, with no DRAM read, into the way of an established flow cached
+       before A. That segment leaves after A (D3). A copy of the RTL whose
+       dispatcher ignores merges fails it
    * - ``test_races.WritebackReorderTest``
      - a write-back held open in DRAM while the flow refills from the
        write-back buffer, advances and meets six new flows of its set: no

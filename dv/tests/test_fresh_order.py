@@ -52,11 +52,12 @@ class FreshOrderTest(NdpTest):
             raise TestFailure(f"model gives the SYN-ACK {frames.REASON_NAMES[outcome.reason]} "
                               f"({kind}), expected a pickup dropped as SYN_EST")
 
-    async def untracked_backlog(self):
-        """Fill F's bucket, queue A behind the jumbos and push the SYN-only way to DRAM."""
+    async def untracked_backlog(self, pinned_push=False):
+        """Fill F's bucket, queue A behind the jumbos and push the SYN-only way to DRAM, by a
+        dropped pickup of the set or, with pinned_push, by a SYN whose job waits behind A."""
         model = self.bench.model
         bucket_flows = aimed(model, 6, one_bucket(), random.Random(61), net=64)
-        established, syn_only = bucket_flows[:3], bucket_flows[3]
+        self.established, syn_only = bucket_flows[:3], bucket_flows[3]
         self.slow, self.flow = bucket_flows[4:]
         self.bucket = bucket_of(model, self.flow)
         self.set_mates = aimed(model, 10, lambda b, chosen: b % CACHE_SETS == self.bucket % CACHE_SETS
@@ -66,7 +67,7 @@ class FreshOrderTest(NdpTest):
         # three established ways and one SYN-only way fill the bucket, so F's pickup can
         # take only that way once it is held in DRAM alone
         traffic = []
-        for connection in established:
+        for connection in self.established:
             traffic += connection.handshake()
         await self.send(traffic)
         await self.send([(syn_only.syn(), 0)])
@@ -81,7 +82,10 @@ class FreshOrderTest(NdpTest):
             raise TestFailure("model tracks A, so F's bucket is not full")
 
         # the cached SYN-only way is the set's first victim, and its write-back ends
-        await self.dropped_pickup(self.set_mates.pop(0))
+        if pinned_push:
+            await self.send([(self.set_mates.pop(0).syn(), 0)])
+        else:
+            await self.dropped_pickup(self.set_mates.pop(0))
         await ClockCycles(cocotb.top.clk, 1000)
 
     async def send_second(self, frame=None):
@@ -130,13 +134,17 @@ class DroppedPickupOrderTest(FreshOrderTest):
 @pyuvm.test()
 class MergeOrderTest(FreshOrderTest):
     """F is picked up by a dropped SYN-ACK and evicted with its record write held open in
-    DRAM, and B's miss takes the record back from the write-back buffer. B must still wait
-    for A."""
+    DRAM, and B's miss takes the record back from the write-back buffer into an entry whose
+    earlier flow had left its fresh state. B must still wait for A.
+
+    The ways the merge may take are kept to established flows of F's bucket that were cached
+    before A: the SYN that pushes the SYN-only way out and the refill that evicts F both wait
+    behind A and pin their ways."""
 
     async def body(self):
         bench = self.bench
         model = bench.model
-        await self.untracked_backlog()
+        await self.untracked_backlog(pinned_push=True)
         await self.dropped_pickup(self.flow)
         await ClockCycles(cocotb.top.clk, 1000)
 
@@ -146,12 +154,13 @@ class MergeOrderTest(FreshOrderTest):
         write_side, read_side = bench.dram.write_if, bench.dram.read_if
         write_side.holds.append(lambda ident, address, beats: address == record)
 
-        # more dropped pickups of F's set until F is the victim
-        for connection in self.set_mates:
+        # F's pickup evicted one established flow. The other two hit and pass at once, so F
+        # is the oldest unpinned way when the third refills.
+        await self.send([(connection.data(0, b"still here"), 0) for connection in self.established])
+        for _ in range(20):
             if write_side.held:
                 break
-            await self.dropped_pickup(connection)
-            await ClockCycles(cocotb.top.clk, 300)
+            await ClockCycles(cocotb.top.clk, 100)
         if not write_side.held:
             raise TestFailure("F was not written back")
         held = write_side.held[0]
