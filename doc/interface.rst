@@ -552,8 +552,8 @@ cell count (cells of accepted packets not yet released).
 * The dispatcher keeps one fresh bit per cache entry. Every install sets it:
   a new flow, a pickup, a refill from DRAM and a merge from the write-back
   buffer. The install is reported by entry index whether or not the
-  installing packet becomes a job (an RST that picks up a flow and is
-  dropped as ``RST_INEXACT`` still sets the bit), and the report reaches the
+  installing packet becomes a job (a SYN-ACK that picks up a flow and is
+  dropped as ``SYN_EST`` still sets the bit), and the report reaches the
   dispatcher before the entry's first job. The bit clears when a waiting
   packet of either direction of the entry is released, or when a packet of
   the entry arrives while no untracked packet of its pseudo-direction is
