@@ -334,10 +334,11 @@ Rows D1 to D12 are what it could show.
        untracked flow waits for its untracked jobs whenever its queue turns
        non-empty, although it has no order with them.
      - major
-     - Not changed. The wait applies only while a bucket is full and fails
-       open; it is listed in the known issues with the suggested fix (a
-       ticket taken once per cache entry at its fill).
-     - ``test_races.UntrackedWaitTest`` reports the wait.
+     - Only a freshly installed cache entry waits behind untracked jobs:
+       every install sets the entry's fresh bit, and it clears when a job of
+       the entry has passed its wait (rows D13, D14 and D21).
+     - ``test_races.UntrackedWaitTest`` (a flow cached before the untracked
+       traffic does not wait); ``test_fresh_order``.
    * - D4
      - Two write-backs of one record in flight on two AXI IDs can commit in
        the wrong order, and the flow's next miss would read the older copy.
@@ -453,13 +454,15 @@ RTL is not built yet, so its rows name no test.
      - fix
      - covered by
    * - D13
-     - An RST picks up a flow whose untracked segment is still queued and is
-       dropped as ``RST_INEXACT``. A ticket taken by the filling job is never
-       taken, and the flow's next segment overtakes its own untracked one.
+     - A segment picks up a flow whose untracked segment is still queued and
+       is dropped before it becomes a job (the review named an RST dropped as
+       ``RST_INEXACT``, which a pickup never is; a SYN-ACK dropped as
+       ``SYN_EST`` is). A ticket taken by the filling job is never taken, and
+       the flow's next segment overtakes its own untracked one.
      - major
      - The install itself marks the entry fresh, whether or not its packet
        becomes a job.
-     - ``test_fresh_order``
+     - ``test_fresh_order.DroppedPickupOrderTest``
    * - D14
      - A ticket stored at the fill for the other direction outlives the
        counters' window while the peer's first segment is a round trip away,
@@ -468,7 +471,7 @@ RTL is not built yet, so its rows name no test.
      - critical
      - A ticket is taken at a job's arrival, as before, only while its entry
        is fresh, and lives only while its job waits.
-     - ``test_fresh_order``
+     - ``test_fresh_order.RstPickupOrderTest`` and the checker's fresh-entry rules
    * - D15
      - A pause held after repeated row errors stalls the whole block, bypass
        and host frames included, and software can no longer drain it.
@@ -519,7 +522,7 @@ RTL is not built yet, so its rows name no test.
        fill lets the flow's next packet overtake it.
      - major
      - Every install of an entry, a merge included, marks it fresh.
-     - ``test_fresh_order``
+     - ``test_fresh_order.MergeOrderTest``
    * - D22
      - Reset clears scan halted while the tables hold no image, so traffic
        before the first load is scanned on RAM that was never written.

@@ -23,6 +23,16 @@ Open faults
   the row D28 fix is built, unless the new connection's scan reset clears it
   (row D31, part of the same fix).
 
+* While untracked jobs are queued on a pseudo-direction, every flow
+  installed into a cache set of that pseudo-direction has its first job wait
+  behind them and pins its entry meanwhile, because all buckets of a cache
+  set share bits [2:0] and so one pseudo-direction. The set can fill with
+  pinned ways, and a miss to it then waits until the untracked backlog is
+  decided (seen while building ``test_fresh_order.MergeOrderTest``).
+* An entry installed without a job (a dropped pickup) keeps its fresh bit
+  until its flow's next job, which then waits once behind the untracked jobs
+  queued before it.
+
 Verification gaps
 -----------------
 
@@ -40,6 +50,9 @@ Verification gaps
   are checked by ``a_miss_done`` in simulation only. Its harness names
   private state codes and registers of ``ndp_flow_mshr_entry``, so a change
   there must be copied into it.
+* The fresh-entry order rule of the dispatcher is checked by assertions in
+  simulation only, and its 4,096-bit array and read have not been through
+  synthesis.
 * The dispatcher proofs let a handle be reused as soon as an engine takes
   its command, offer no held segments and model the engines.
 * The equivalence of mutant M31 holds only while the frame report and the
