@@ -72,17 +72,23 @@ the host only after its verdict. Alerts leave on a 128-bit stream.
 
 | figure | value | measured by |
 |---|---|---|
+| 50 Gb/s IMIX, 1,024 flows (32 backlogged), 200,000 cycles, large build | 8,156 of 8,156 frames forwarded, no ingress stall, 1,912 misses with up to 7 in flight, engines busy 59% to 70%, dispatcher queue up to 21, packet buffer high-water 145 of 2,048 cells | `make test` (`test_targets.ImixLineRateTest`) |
+| 10 Gb/s IMIX, 256 flows (8 backlogged), 200,000 cycles, small build | 1,632 of 1,632 frames forwarded, no ingress stall, 405 misses with up to 4 in flight, engines busy 61% to 68%, queue up to 6, high-water 32 of 512 cells | `make test` (`test_targets.ImixLineRateTest`) |
+| 30% random-tuple SYNs among established IMIX at line rate | no established flow lost its context or a packet: 3,247 of 3,247 frames forwarded (large), 650 of 650 (small), no restart alert | `make test` (`test_targets.RandomSynLineRateTest`) |
 | minimum-size frames at 50 Gb/s (one every 5.4 cycles) | 0 ingress stall cycles over 1,600 frames (large build) | `make test` (`test_traffic.MinSizeLineRateTest`) |
 | dispatch with 32 backlogged flows at the full ingress rate (large build) | every engine busy 96.8% to 99.4% of the cycles with a direction ready, up to 208 packets queued in the dispatcher | `make test` (`test_load.LoadSpreadTest`) |
-| in-order cached 1,460-byte segment, last beat in to first beat out | 1,539 cycles (target: payload + 96 = 1,556) | `make test` (`test_traffic.LatencyTest`) |
-| table swap of 4,096 states under line-rate traffic, cycles of the pause request | 4,105 with cached IMIX and 4,108 with 30% random-tuple SYNs (large build), no ingress stall (target: 4,300) | `make test` (`test_swap.SwapPauseCachedTest`, `SwapPauseRandomSynTest`) |
-| large build at 400 MHz, slow corner, by the synthesis layout estimate | met with 2 ps to spare, 1,152,452 cells, 2.60 mm2 with RAM macros | `make synth` |
-| DFA table loop (ideal clocks, unbuffered) | +643 ps | `make synth` |
+| in-order cached 1,460-byte segment, last beat in to first beat out | 1,534 cycles at the port handshakes (target: payload + 96 = 1,556) | `make test` (`test_targets.CachedLatencyTest`) |
+| table swap of 4,096 states under line-rate traffic, cycles of the pause request | 4,105 with cached IMIX and 4,108 with 30% random-tuple SYNs (large build), no drop and no ingress stall (target: 4,300) | `make test` (`test_swap.SwapPauseCachedTest`, `SwapPauseRandomSynTest`) |
+| line and branch coverage of the design RTL, both builds merged | 98.8% of lines, 97.7% of branches, every unit over 90%, nine of nine cover properties hit, no exclusion | `make coverage` |
+| formal proofs at small sizes | FORMAL_FIGURE | `make formal` |
+| one-line faults of the mutant table | MUTANT_FIGURE | `make mutants` |
+| large build at 400 MHz, slow corner, by the synthesis layout estimate | met with 29 ps to spare, 1,178,880 cells, 2.61 mm2 with RAM macros | `make synth` |
+| DFA table loop (ideal clocks, unbuffered) | +639 ps | `make synth` |
 
-Layout, equivalence checking, coverage, formal proofs and the 50 Gb/s and
-10 Gb/s IMIX targets have not been run. `syn/README.rst` has the synthesis
-figures per unit, and `doc/known_issues.rst` the paths that miss with ideal
-clocks.
+Layout and equivalence checking have not been run. With ideal clocks and
+unbuffered nets three paths still miss (`syn/README.rst` has the figures per
+unit). The coverage figures come from one full run before the last change
+of the dispatcher's order rule. `doc/known_issues.rst` lists what remains.
 
 ## Builds
 
@@ -106,7 +112,7 @@ The tools and their versions are listed in `tools/README.rst`.
 make ci
 ```
 
-runs four targets at once, sharing the cores (`JOBS`, by default `nproc`)
+runs six targets at once, sharing the cores (`JOBS`, by default `nproc`)
 through the make jobserver. Each target's output is printed when it ends,
 every target runs to its end even when another fails, and a summary gives
 each one's status and wall time. The exit status is non-zero when any
@@ -114,18 +120,15 @@ target failed.
 
 | target | what it runs | wall time |
 |---|---|---|
-| `lint` | Verilator -Wall and slang on both builds | 60 s |
-| `test` | `python3 dv/run.py --all`: the unit and top-level cocotb tests on Verilator, both builds | 2,351 s |
-| `elab` | synthesis lint of both builds: no latch, loop, undriven or multiply driven net | 5 s |
-| `mutants` | the rows of `dv/mutants/table.csv` whose unit is listed in `dv/mutants/ci_units.txt`, each on a copy of the RTL | 2,341 s |
-| `ci` | all four at once | 2,351 s (39 min) |
+| `lint` | Verilator -Wall and slang on both builds | LINT_T |
+| `test` | `python3 dv/run.py --all --coverage`: the unit and top-level cocotb tests on Verilator, both builds, with line and cover-point counters | TEST_T |
+| `elab` | synthesis lint of both builds: no latch, loop, undriven or multiply driven net | ELAB_T |
+| `coverage` | merges the counters of the test run and checks 90% of lines and branches per unit and every cover property (`dv/coverage/`) | COV_T |
+| `formal` | every proof of `dv/formal` with SymbiYosys, and the same properties as SVA in one top-level test on the simulator of `tools/` | FORMAL_T |
+| `mutants` | every row of `dv/mutants/table.csv`, each on a copy of the RTL against its catching test | MUT_T |
+| `ci` | all six at once | CI_T |
 
-The times were measured once on this 8-core machine, from an empty build
-folder, by `.ci/run` with an empty HOME, while other jobs kept the load
-average between 20 and 33. The run took 77 minutes of CPU time in all. The
-large top-level model's build (about 10 minutes) and the mutant builds set
-the wall time, which is far above the ten-minute aim. On a 2-core machine
-the run will take several times as long.
+CI_NOTE
 
 `dv/run.py` builds each simulation model once and then runs every test in
 its own simulator process, up to the core count at once (`--jobs N` or
