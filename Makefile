@@ -92,6 +92,7 @@ FORMAL_LIMIT  ?= 600
 formal_kind = awk '/^mode /{mode=$$2} /^depth /{depth=$$2} /^abc pdr/{pdr=1} \
   END {if (depth == "") depth = 20; \
        if (mode == "bmc") print "bounded to depth " depth; \
+       else if (mode == "cover") print "every cover reached within depth " depth; \
        else if (pdr) print "unbounded by PDR"; \
        else print "unbounded by k-induction, depth " depth}' $(1)
 

@@ -69,7 +69,12 @@ module ndp_disp_formal
 
   // JOBS
   // Only the fields that steer dispatch are free; held segments are not
-  // offered, because the out-of-order table has its own proofs.
+  // offered, because the out-of-order table has its own proofs. Of a flow id
+  // only the bucket bits that pick the pseudo-direction are kept, and lengths
+  // stay below 8 bytes against a quantum below 16, so a period can still end
+  // by the quantum after one job or several, or by an empty queue.
+  localparam int BUCKET_MASK = ((1 << PSEUDO_W) - 1) << $clog2(WAYS);
+
   always_comb begin
     job.valid        = job_valid;
     job.data         = '0;
@@ -77,8 +82,8 @@ module ndp_disp_formal
     job.data.entry   = job_entry;
     job.data.pseudo  = job_pseudo;
     job.data.dir     = job_dir;
-    job.data.flow_id = job_flow_id;
-    job.data.pay_len = job_pay_len;
+    job.data.flow_id = job_flow_id & FLOW_ID_W'(BUCKET_MASK);
+    job.data.pay_len = job_pay_len & LEN_W'(7);
   end
 
   assign reentry.ready  = 1'b1;
@@ -233,7 +238,7 @@ module ndp_disp_formal
 
   always_comb begin
     cfg         = '0;
-    cfg.quantum = quantum;
+    cfg.quantum = quantum & 16'hf;
   end
 
   /* verilator lint_off PINCONNECTEMPTY */
@@ -287,7 +292,9 @@ module ndp_disp_formal
       assume (!handle_busy[job.data.handle]);
     end
     if (job_held) begin
-      assume (job.valid && job.data == job_last);
+      assume (job.valid && job.data.handle == job_last.handle && job.data.entry == job_last.entry);
+      assume (job.data.pseudo == job_last.pseudo && job.data.dir == job_last.dir);
+      assume (job.data.flow_id == job_last.flow_id && job.data.pay_len == job_last.pay_len);
     end
   end
 
@@ -395,6 +402,26 @@ module ndp_disp_formal
       arrived_count <= arrived_count + (CELL_W + 1)'(watch_job) - (CELL_W + 1)'(watch_take);
     end
   end
+
+  // REACH OF THE BOUND
+`ifdef NDP_REACH
+  logic [ENGINES-1:0] starts;
+
+  for (genvar e = 0; e < ENGINES; e++) begin : g_start
+    assign starts[e] = cmd_take[e] && eng.cmd[e].start;
+  end
+
+  always_comb begin
+    if (rst_n) begin
+      for (int e = 0; e < ENGINES; e++) begin
+        cover (starts[e]);
+        cover (starts[e] && eng.cmd[e].last);
+      end
+      cover (starts == '1);
+      cover (watch_take && arrived_count > (CELL_W + 1)'(1));
+    end
+  end
+`endif
 
 `ifdef NDP_PROVE_ORDER
   logic [ENGINES-1:0] watch_cmds;
