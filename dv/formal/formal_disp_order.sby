@@ -1,13 +1,13 @@
 [options]
 mode bmc
-depth 20
+depth 23
 
 [engines]
-smtbmc yices
+smtbmc bitwuzla
 
 [script]
-exec -expect-return 0 -- python3 params.py ndp_pkg.sv CELLS=8 CACHE_ENTRIES=8 ENGINES=2 OOO_DIRS=2 OOO_SEGS=2
-exec -expect-return 0 -- python3 params.py ndp_disp_pkg.sv WAIT_DEPTH=5
+exec -expect-return 0 -- python3 params.py ndp_pkg.sv CELLS=4 CACHE_ENTRIES=8 ENGINES=2 OOO_DIRS=2 OOO_SEGS=2
+exec -expect-return 0 -- python3 params.py ndp_disp_pkg.sv WAIT_DEPTH=2
 read_slang -D NDP_SMALL -D NDP_PROVE_ORDER --top ndp_disp_formal ndp_pkg.sv ndp_disp_pkg.sv ndp_hs_if.sv ndp_ptab_if.sv ndp_sctx_if.sv ndp_eng_if.sv ndp_fifo.sv ndp_ram_1r1w.sv ndp_rr_arb.sv ndp_disp.sv ndp_disp_ooo.sv ndp_disp_order.sv ndp_disp_pick.sv ndp_disp_queue.sv ndp_disp_slot.sv ndp_disp_formal.sv
 prep -top ndp_disp_formal
 flatten

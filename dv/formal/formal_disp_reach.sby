@@ -1,6 +1,6 @@
 [options]
 mode cover
-depth 21
+depth 23
 
 [engines]
 smtbmc yices

@@ -419,6 +419,8 @@ module ndp_disp_formal
       end
       cover (starts == '1);
       cover (watch_take && arrived_count > (CELL_W + 1)'(1));
+      cover (|(eng.done_valid & eng.done_ready));
+      cover (|eng.release_dir);
     end
   end
 `endif
