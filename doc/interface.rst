@@ -72,10 +72,13 @@ value.
    * - packet-buffer cells (``formal_pbuf_cells``)
      - 4 cells
    * - one engine per direction (``formal_disp_owner``)
-     - 8 cells, 8 cache entries (16 tracked directions and 8
+     - 4 cells, 8 cache entries (16 tracked directions and 8
        pseudo-directions), 2 engines, an out-of-order table of 2 directions
-       x 2 segments, 5 waiting directions per pseudo-direction
+       x 2 segments, 2 waiting directions per pseudo-direction, payload
+       lengths below 8 bytes and a quantum below 16
    * - arrival order per direction (``formal_disp_order``)
+     - the same as ``formal_disp_owner``
+   * - reach of the dispatcher bound (``formal_disp_reach``)
      - the same as ``formal_disp_owner``
 
 Clock, reset and enable

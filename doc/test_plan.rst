@@ -523,14 +523,14 @@ top-level test runs.
    * - one engine at most holds a flow direction, from the command that
        starts its service period to its release
      - ``formal_disp_owner.sby``
-     - bounded, depth 20
+     - bounded, depth 23 (first service period only)
      - ``ndp_disp_chk`` (``a_start_owner``, ``a_period_owner``,
        ``a_one_holder``)
      - ``test_load.LoadSpreadTest`` and every top-level test
    * - the jobs of one flow direction reach the engines in the order the
        dispatcher took them
      - ``formal_disp_order.sby``
-     - bounded, depth 20
+     - bounded, depth 23 (first service period only)
      - ``ndp_disp_chk`` (``a_arrival_order``)
      - ``test_load.LoadSpreadTest`` and every top-level test
 
@@ -549,17 +549,39 @@ inputs stand for the neighbours, with these assumptions:
   engine takes commands up to the last of a period, offers its scan part
   until it is taken, then releases the direction once. Held segments are
   not offered, because the out-of-order table has proofs of its own. The
-  order proof watches one direction, any one, fixed after reset.
+  order proof watches one direction, any one, fixed after reset. Of a flow
+  id only the bits that pick the bucket's pseudo-direction are free,
+  because the dispatcher reads no other. Payload lengths are kept below 8
+  bytes and the quantum below 16, so a period can still be cut by the
+  quantum after one job or several, or end with an empty queue.
 
-Both dispatcher proofs are bounded at depth 20, which is not enough. A cover
-run found the first command at an engine in cycle 19 after reset, so the
-bound checks the first commands of both engines, two engines starting at
-once included, but never a second service period of a direction. The step
-to depth 21 did not finish in the two to three minutes we gave each of
-Yices, Bitwuzla and ABC's bmc3, and ABC's PDR did not converge. An unbounded
-proof needs induction invariants for the queue pipeline and its bypasses,
-which are not written yet. Until then the SVA of the same properties in the
-top-level tests carries them.
+Both dispatcher proofs are bounded at depth 23, which covers the first
+service period of engine 0 up to its release and the start of engine 1's,
+but never a second period. The cover run ``formal_disp_reach.sby`` uses the
+same harness and parameters and fails unless each of its covers is reached
+within depth 23. It shows that the bound reaches these points (cycles after
+reset):
+
+* the first command of engine 0 in cycle 19 and of engine 1 in cycle 20,
+  each also as a period of one command (start and last together),
+* both engines starting a period in the same cycle (cycle 20),
+* a command of the watched direction while another of its jobs waits
+  behind it (cycle 19),
+* a scan part taken back from an engine (cycle 21) and a direction
+  released by an engine (cycle 22).
+
+Within the bound no engine gets a second command of a period, engine 1
+releases nothing, and no direction starts a second service period. A cover
+of a second period was still searching cycle 23 after a minute and a half, so its
+first cycle is not known. With Bitwuzla, ``make formal`` runs the owner
+proof in about 100 s and the order proof in under 3 minutes, one core each.
+Each further step roughly doubles the time: the owner proof took 2.5 minutes
+to depth 24 and 5 minutes to depth 25. Yices took five times as long as
+Bitwuzla on the order proof at depth 21, and ABC's PDR ran for eight minutes
+on the owner proof with 4 cells without converging. An unbounded proof needs
+induction invariants for the queue pipeline and its bypasses, which are not
+written yet. Until then the SVA of the same properties in the top-level
+tests carries them past the first period.
 
 Mutant M31 (``dv/mutants/table.csv``) is proved equivalent with eqy by
 ``dv/formal/eqy_pbuf_wr.eqy``, which ``make mutants`` runs on a copy of
