@@ -572,16 +572,16 @@ reset):
 
 Within the bound no engine gets a second command of a period, engine 1
 releases nothing, and no direction starts a second service period. A cover
-of a second period was still searching cycle 23 after a minute and a half, so its
-first cycle is not known. With Bitwuzla, ``make formal`` runs the owner
-proof in about 100 s and the order proof in under 3 minutes, one core each.
-Each further step roughly doubles the time: the owner proof took 2.5 minutes
-to depth 24 and 5 minutes to depth 25. Yices took five times as long as
-Bitwuzla on the order proof at depth 21, and ABC's PDR ran for eight minutes
-on the owner proof with 4 cells without converging. An unbounded proof needs
-induction invariants for the queue pipeline and its bypasses, which are not
-written yet. Until then the SVA of the same properties in the top-level
-tests carries them past the first period.
+of a second period was still searching cycle 23 after a minute and a half,
+so its first cycle is not known. With Bitwuzla, ``make formal`` runs the
+owner proof in about 100 s and the order proof in under 3 minutes, one core
+each. Each further step roughly doubles the time: the owner proof took 2.5
+minutes to depth 24 and 5 minutes to depth 25. Yices took five times as long
+as Bitwuzla on the order proof at depth 21, and ABC's PDR ran for eight
+minutes on the owner proof with 4 cells without converging. An unbounded
+proof needs induction invariants for the queue pipeline and its bypasses,
+which are not written yet. Until then the SVA of the same properties in the
+top-level tests carries them past the first period.
 
 Mutant M31 (``dv/mutants/table.csv``) is proved equivalent with eqy by
 ``dv/formal/eqy_pbuf_wr.eqy``, which ``make mutants`` runs on a copy of
