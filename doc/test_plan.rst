@@ -586,9 +586,10 @@ top-level tests carries them past the first period.
 We ran two faults on copies of the queue against the bounded proofs. A copy
 that writes the head on every enqueue fails the order proof in cycle 19. A
 copy that never sets the in-service flag on the first dequeue of a period
-still passes the owner proof at depth 23, because the second engine cannot
-start the re-queued direction within the bound. The owner proof at this
-depth therefore does not guard the in-service flag.
+still passes the owner proof at depth 23. We did not trace why, and the
+likely reason is that the direction, queued again behind its own period,
+cannot reach the second engine within the bound. The owner proof at this
+depth does not guard the in-service flag.
 
 Mutant M31 (``dv/mutants/table.csv``) is proved equivalent with eqy by
 ``dv/formal/eqy_pbuf_wr.eqy``, which ``make mutants`` runs on a copy of
