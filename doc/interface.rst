@@ -72,9 +72,10 @@ value.
    * - packet-buffer cells (``formal_pbuf_cells``)
      - 4 cells
    * - one engine per direction (``formal_disp_owner``)
-     - 8 cells, 8 cache entries (16 tracked directions and 8
+     - 4 cells, 8 cache entries (16 tracked directions and 8
        pseudo-directions), 2 engines, an out-of-order table of 2 directions
-       x 2 segments, 5 waiting directions per pseudo-direction
+       x 2 segments, 2 waiting directions per pseudo-direction, payload
+       lengths below 8 bytes and a quantum below 16
    * - arrival order per direction (``formal_disp_order``)
      - the same as ``formal_disp_owner``
    * - release order of the out-of-order table (``formal_disp_ooo_order``)
@@ -83,6 +84,8 @@ value.
      - none reduced: 256 sets of 4 ways, 8 MSHRs, 4 write-back slots
    * - miss bound (``formal_flow_miss_bound``)
      - none reduced: 8 MSHRs, 32 parked descriptors
+   * - reach of the dispatcher bound (``formal_disp_reach``)
+     - the same as ``formal_disp_owner``
 
 Clock, reset and enable
 -----------------------
