@@ -37,8 +37,14 @@ Verification gaps
 -----------------
 
 * The dispatcher's formal proofs (one engine a direction, arrival order)
-  are bounded at depth 20, which reaches the first commands of both engines
-  but no second service period of a direction.
+  are bounded at depth 23 on 4 cells, with payload lengths under 8 bytes and
+  a quantum under 16. The bound reaches each engine's first command, both
+  engines starting together and engine 0's release, but never a second
+  command within a period, a release by engine 1 or a second service period
+  of a direction. A copy of the queue that never sets the in-service flag
+  passes the owner proof at this depth. No unbounded proof was found: PDR
+  did not converge in eight minutes and k-induction needs invariants of the
+  queue pipeline that are not written.
 * The out-of-order release proof and the pin proof are bounded at depth 7
   (one hold, its gap filler and the release). The pin proof lets operations
   reach only the watched set and one other, with no table clear.
@@ -101,6 +107,12 @@ Verification gaps
 CI time
 -------
 
+* ``.ci/run`` took 2,059 s (34 min) on 8 cores with no other load, above
+  the half-hour aim, after two attempts at cutting it (parallel targets and
+  one build of each model, then one instrumented test run for test and
+  coverage, builds on the jobserver, the longest tests first and optimized
+  mutant builds). The test target set the time. On a 2-core machine the
+  run is estimated at about 100 minutes, not measured.
 * About half of each test's wall time is Python scheduling in the testbench
   (per-cycle coroutines, and the DRAM model's handling of the table clear's
   bucket writes).

@@ -758,12 +758,11 @@ unless ``dv/coverage/known_misses.txt`` lists it with its figure and
 reason, in which case it is reported as a known miss. Sources annotated
 with the count of every point are written to ``build/coverage/annotated``.
 
-One ``make ci`` run on 8 cores, with 270 test runs of both builds and the
+One ``.ci/run`` on 8 cores, with 286 test runs of both builds and the
 unit testbenches, measured the figures below with ``make coverage``. No
 exclusion was needed, every unit met the target and each of the nine cover
-properties was hit (the fewest hits, two, at ``c_frame_cut`` of the parse
-checker). At most ten lines a file are not hit, the most in
-``ndp_tcp_rules.sv`` and ``ndp_flow_mshr.sv``.
+properties was hit. At most eight lines a file are not hit, the most in
+``ndp_flow_mshr_entry.sv`` and ``ndp_tcp_rules.sv``.
 
 .. list-table::
    :header-rows: 1
@@ -772,26 +771,26 @@ checker). At most ten lines a file are not hit, the most in
      - lines
      - branches
    * - parse
-     - 98.5% (596 of 605)
+     - 98.5% (597 of 606)
      - 96.2% (150 of 156)
    * - pbuf
      - 100.0% (143 of 143)
      - 100.0% (70 of 70)
    * - flow
-     - 98.8% (1,173 of 1,187)
-     - 98.6% (351 of 356)
+     - 98.8% (1,146 of 1,160)
+     - 98.6% (349 of 354)
    * - tcp
-     - 97.5% (398 of 408)
+     - 98.1% (406 of 414)
      - 98.1% (102 of 104)
    * - disp
-     - 99.5% (546 of 549)
-     - 99.0% (190 of 192)
+     - 99.5% (566 of 569)
+     - 99.0% (202 of 204)
    * - scan
      - 98.7% (524 of 531)
      - 97.8% (182 of 186)
    * - act
-     - 98.8% (582 of 589)
-     - 96.5% (195 of 202)
+     - 98.8% (590 of 597)
+     - 96.6% (197 of 204)
    * - regs
      - 99.7% (380 of 381)
      - 98.0% (96 of 98)
@@ -799,8 +798,45 @@ checker). At most ten lines a file are not hit, the most in
      - 97.5% (117 of 120)
      - 92.0% (46 of 50)
    * - all
-     - 98.8% (4,459 of 4,513)
-     - 97.7% (1,382 of 1,414)
+     - 98.8% (4,469 of 4,521)
+     - 97.8% (1,394 of 1,426)
+
+Each cover property of the bound checkers, with the tests that hit it most
+in the last full run (per-test point files of ``make test``):
+
+.. list-table::
+   :header-rows: 1
+
+   * - cover property
+     - event
+     - tests that hit it
+   * - ``c_frame_cut`` (ndp_parse)
+     - a frame cut at its end (over 9,216 bytes)
+     - ``test_flow.BadFramesTest``
+   * - ``c_credits_spent`` (ndp_parse)
+     - every result credit in use while ingress offers a beat
+     - ``test_targets.RandomSynLineRateTest``, ``ImixLineRateTest``
+   * - ``c_two_results`` (ndp_parse)
+     - a descriptor and a command taken in one cycle
+     - ``test_traffic.RandomMixedTest``, ``RandomV6Test``
+   * - ``c_swap`` (ndp_scan)
+     - a table swap
+     - ``test_scan_swap`` (unit) and ``test_swap``
+   * - ``c_period`` (ndp_scan engines)
+     - a service period of one command
+     - ``test_targets.ImixLineRateTest`` and most top-level tests
+   * - ``c_load`` (ndp_scan engines)
+     - a scan step that loads a new job's state
+     - ``test_targets.ImixLineRateTest``, ``test_traffic.MinSizeLineRateTest``
+   * - ``c_abandon`` (ndp_scan engines)
+     - a packet abandoned at a swap pause
+     - ``test_scan_swap.pause_length`` (unit), ``test_swap``
+   * - ``c_retrans_pass`` (ndp_scan engines)
+     - a retransmission whose compares all pass
+     - ``test_races.HeldTimeoutReleaseTest``, ``test_retrans.RandomRetransTest``
+   * - ``c_retrans`` (ndp_tcp)
+     - a verifiable retransmission classed
+     - ``test_retrans.RandomRetransTest``, ``CoalescedRetransTest``
 
 Formal proofs
 -------------

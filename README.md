@@ -79,16 +79,15 @@ the host only after its verdict. Alerts leave on a 128-bit stream.
 | dispatch with 32 backlogged flows at the full ingress rate (large build) | every engine busy 96.8% to 99.4% of the cycles with a direction ready, up to 208 packets queued in the dispatcher | `make test` (`test_load.LoadSpreadTest`) |
 | in-order cached 1,460-byte segment, last beat in to first beat out | 1,534 cycles at the port handshakes (target: payload + 96 = 1,556) | `make test` (`test_targets.CachedLatencyTest`) |
 | table swap of 4,096 states under line-rate traffic, cycles of the pause request | 4,105 with cached IMIX and 4,108 with 30% random-tuple SYNs (large build), no drop and no ingress stall (target: 4,300) | `make test` (`test_swap.SwapPauseCachedTest`, `SwapPauseRandomSynTest`) |
-| line and branch coverage of the design RTL, both builds merged | 98.8% of lines, 97.7% of branches, every unit over 90%, nine of nine cover properties hit, no exclusion | `make coverage` |
-| formal proofs at small sizes | FORMAL_FIGURE | `make formal` |
-| one-line faults of the mutant table | MUTANT_FIGURE | `make mutants` |
+| line and branch coverage of the design RTL, both builds merged | 98.8% of lines, 97.8% of branches, every unit over 90%, nine of nine cover properties hit, no exclusion | `make coverage` |
+| formal proofs at small sizes | seven proofs pass: packet-buffer cells (4) and the miss bound unbounded by k-induction, the dispatcher's one engine a direction and arrival order bounded at depth 23 with a cover run of what that depth reaches, the out-of-order release order and the cache pins bounded at depth 7; their SVA passes on the simulator of `tools/` in one top-level test | `make formal` |
+| one-line faults of the mutant table | 31 of 34 rows killed by their test, M31 proved equivalent, M23 and M28 waived | `make mutants` |
 | large build at 400 MHz, slow corner, by the synthesis layout estimate | met with 29 ps to spare, 1,178,880 cells, 2.61 mm2 with RAM macros | `make synth` |
 | DFA table loop (ideal clocks, unbuffered) | +639 ps | `make synth` |
 
 Layout and equivalence checking have not been run. With ideal clocks and
 unbuffered nets three paths still miss (`syn/README.rst` has the figures per
-unit). The coverage figures come from one full run before the last change
-of the dispatcher's order rule. `doc/known_issues.rst` lists what remains.
+unit). `doc/known_issues.rst` lists what remains.
 
 ## Builds
 
@@ -120,15 +119,21 @@ target failed.
 
 | target | what it runs | wall time |
 |---|---|---|
-| `lint` | Verilator -Wall and slang on both builds | LINT_T |
-| `test` | `python3 dv/run.py --all --coverage`: the unit and top-level cocotb tests on Verilator, both builds, with line and cover-point counters | TEST_T |
-| `elab` | synthesis lint of both builds: no latch, loop, undriven or multiply driven net | ELAB_T |
-| `coverage` | merges the counters of the test run and checks 90% of lines and branches per unit and every cover property (`dv/coverage/`) | COV_T |
-| `formal` | every proof of `dv/formal` with SymbiYosys, and the same properties as SVA in one top-level test on the simulator of `tools/` | FORMAL_T |
-| `mutants` | every row of `dv/mutants/table.csv`, each on a copy of the RTL against its catching test | MUT_T |
-| `ci` | all six at once | CI_T |
+| `lint` | Verilator -Wall and slang on both builds | 94 s |
+| `test` | `python3 dv/run.py --all --coverage`: the unit and top-level cocotb tests on Verilator, both builds, with line and cover-point counters | 2,038 s (284 passed, the 2 listed failures) |
+| `elab` | synthesis lint of both builds: no latch, loop, undriven or multiply driven net | 13 s |
+| `coverage` | merges the counters of the test run and checks 90% of lines and branches per unit and every cover property (`dv/coverage/`) | 21 s |
+| `formal` | every proof of `dv/formal` with SymbiYosys, and the same properties as SVA in one top-level test on the simulator of `tools/` | 305 s |
+| `mutants` | every row of `dv/mutants/table.csv`, each on a copy of the RTL against its catching test | 1,641 s |
+| `ci` | all six at once | 2,059 s (34 min) |
 
-CI_NOTE
+The times were measured once by `.ci/run` on a clean clone with an empty
+HOME, on this 8-core machine with no other load, before the last change of
+the dispatcher proofs (which now take about 310 s in all). The large
+top-level model's build and the longest tests (the large IMIX target and
+the sweep race, about 12 minutes each with the coverage counters) set the
+wall time of `test`, which is above the half-hour aim. On a 2-core machine
+the run is estimated at about 100 minutes.
 
 `dv/run.py` builds each simulation model once and then runs every test in
 its own simulator process, up to the core count at once (`--jobs N` or
@@ -140,5 +145,6 @@ above the results. The tests expected to fail are listed with their reasons
 in `dv/tests/known_failures.txt`.
 
 `.ci/run` installs the packages the tests use and runs `make ci`.
-`make model` runs the Murphi protocol models and `make synth` the synthesis
-of the large build, both outside CI.
+`make model` runs the Murphi protocol models, `make synth` the synthesis of
+the large build and `make sim-check` one top-level test on the simulator of
+`tools/`; the first two run outside CI and the last within `make formal`.
