@@ -116,9 +116,10 @@ CI time
 * About half of each test's wall time is Python scheduling in the testbench
   (per-cycle coroutines, and the DRAM model's handling of the table clear's
   bucket writes).
-* ``test_targets.ImixLineRateTest`` takes about 12 minutes in the large
-  build and ``test_races.SweepRetireRaceTest`` about 13 with the coverage
-  counters, which slow the tests by 14% to 55%.
+* ``test_targets.ImixLineRateTest`` (651 s) and
+  ``test_races.SweepRetireRaceTest`` (660 s) take about 11 minutes each in
+  the large build with the coverage counters, which slow the tests by 14%
+  to 55%.
 
 Timing
 ------

@@ -131,7 +131,7 @@ The times were measured once by `.ci/run` on a clean clone with an empty
 HOME, on this 8-core machine with no other load, before the last change of
 the dispatcher proofs (which now take about 310 s in all). The large
 top-level model's build and the longest tests (the large IMIX target and
-the sweep race, about 12 minutes each with the coverage counters) set the
+the sweep race, about 11 minutes each with the coverage counters) set the
 wall time of `test`, which is above the half-hour aim. On a 2-core machine
 the run is estimated at about 100 minutes.
 
