@@ -117,7 +117,7 @@ package ndp_pkg;
     RSN_RULE        = 5'd20,
     RSN_BLOCKED     = 5'd21,
     RSN_RESET_FLOW  = 5'd22,
-    RSN_DISABLED    = 5'd23
+    RSN_NO_IMAGE    = 5'd23
   } reason_e;
 
   localparam int REASONS = 24;
@@ -366,6 +366,7 @@ package ndp_pkg;
     logic [31:0]                 block_point; // first block or reset point
     logic [GEN_W-1:0]            gen;
     logic                        restarted;   // scanned from a flagged restart
+    logic                        halted;      // NO_IMAGE: decided while scanning is halted
   } verdict_t;
 
   // FRAME COMMAND (to ndp_act: bypass, exceptions, drops)
@@ -420,6 +421,7 @@ package ndp_pkg;
     logic [15:0]                          quantum;      // bytes per service
     logic [GEN_W-1:0]                     generation;
     logic [STATE_W-1:0]                   start_state;
+    logic                                 scan_halted;  // no complete image in the tables
   } cfg_t;
 
   // EVENTS COUNTED IN ndp_regs

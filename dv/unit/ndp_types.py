@@ -34,7 +34,7 @@ CFG = Packed("cfg_t", [
     ("class_host", REASONS), ("bucket_log2", 5), ("bucket_base", 40), ("record_base", 40),
     ("hash_key", 320), ("time_prescale", 16), ("timeout_est", 16), ("timeout_syn", 16),
     ("timeout_closed", 16), ("timeout_hold", 16), ("sweep_interval", 16), ("quantum", 16),
-    ("generation", 8), ("start_state", 12)])
+    ("generation", 8), ("start_state", 12), ("scan_halted", 1)])
 
 DESC = Packed("desc_t", [
     ("handle", CELL_W), ("frame_len", LEN_W), ("cells", 6), ("port", 3), ("is_v6", 1),
@@ -72,4 +72,4 @@ MATCH = Packed("match_t", [("rule", 10), ("action", 2), ("offset", LEN_W)])
 VERDICT = Packed("verdict_t", [
     ("job", JOB.width), ("verdict", 2), ("reason", 5), ("matched", 1), ("action", 2),
     ("n_match", 3), ("overflow", 1), ("match", MATCH.width, 4), ("block_point", 32),
-    ("gen", 8), ("restarted", 1)])
+    ("gen", 8), ("restarted", 1), ("halted", 1)])

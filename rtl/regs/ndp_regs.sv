@@ -525,6 +525,7 @@ module ndp_regs
     cfg.quantum        = quantum;
     cfg.generation     = generation;
     cfg.start_state    = start_state;
+    cfg.scan_halted    = 1'b0;
   end
 
 endmodule
