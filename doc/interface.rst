@@ -315,8 +315,14 @@ counter and a host counter. Where the action column offers drop or host,
      - later packet of a flow reset by a rule
      - ndp_act
      - drop
+   * - 23
+     - ``NO_IMAGE``
+     - segment with payload decided while scanning is halted
+     - ndp_scan
+     - drop
 
-Reasons 16 to 22 are always dropped, whatever their ``CLASS_HOST`` bit.
+Reasons 16 to 23 are always dropped, whatever their ``CLASS_HOST`` bit.
+``CLASS_HOST`` has no bit for reason 23.
 
 Frame decoding
 --------------
@@ -910,11 +916,51 @@ alert as given under Engines and verdicts. A retransmission decided after
 the swap is rescanned from the start state as a flagged restart with only
 its CRCs compared.
 
-A bad header, or an error response before the pause, leaves the tables in
-use, the generation and the start state unchanged. An error response
-during the pause ends it with the rows partly written and the generation
-unchanged. ``STATUS.image_valid`` then stays clear and software must load
-an image again.
+A bad header, or an error response seen by the loader in or before the
+cycle in which its pause would rise, stops the load with no pause: the
+tables in use, the generation and the start state stay as they were. An
+error response on a row read during the pause ends the pause as any pause
+ends, with the rows partly written and the generation and start state
+unchanged. No read is retried.
+
+``STATUS.load_busy`` falls once every beat of the loader's outstanding
+bursts has returned and been discarded and no staged row is left.
+``STATUS.load_error`` and ``INT_STATUS.load_done`` (or ``load_error``) are
+set in the cycle ``load_busy`` falls, so an interrupt handler may start the
+next load at once.
+
+Scan halted
+~~~~~~~~~~~
+
+``STATUS.scan_halted`` is set by reset and at the edge at which the pause
+of a load with an error during its pause falls. It clears only at the edge
+at which the pause of a load that wrote every row of its image falls, the
+edge at which ``GENERATION`` advances. A load that stops before its pause
+leaves it as it was. ``STATUS.image_valid`` reads as its inverse.
+
+While scanning is halted no engine reads the DFA tables, and a later load's
+pause stops the engines as any pause does. A job with payload that reaches
+an engine is decided without a scan, as if a rule with action reset had
+matched at its first payload byte: the segment is dropped with
+``NO_IMAGE`` and its direction blocked at that byte, and a tracked flow is
+reset as by a reset rule (the reset-flow command, two RSTs, and
+``RESET_FLOW`` or ``CLOSED`` for its later packets). An untracked job takes
+``NO_IMAGE`` and sends no RST. ``BLOCKED``, ``RESET_FLOW`` and ``CLOSED``
+are applied before ``NO_IMAGE``, and a job that takes one of them raises no
+alert. A job without payload reads no table and is decided as when
+scanning runs. A flow that sent data while scanning was halted is thus
+closed at both ends and reconnects once a good image is loaded, and no
+flow record keeps state from segments that were not scanned.
+
+Each ``NO_IMAGE`` verdict raises one halt alert and no other alert: no
+restart alert, and counter 5 does not count it. Counter 31 (frames dropped
+with ``NO_IMAGE``) equals the halt alerts sent plus those lost.
+
+The 4,300-cycle bound of the pause and the rule that no frame is dropped
+because of a load hold for loads that see no error response. While
+scanning is halted each minimum-size data frame yields two RSTs, so egress
+can need about twice the line rate and ingress is back-pressured; this is
+accepted in the fault state.
 
 Engines and verdicts
 ~~~~~~~~~~~~~~~~~~~~
@@ -932,16 +978,19 @@ sequence number of the byte that completed the match).
 * Drop: the packet is dropped with ``RULE``. The DFA state still advances
   over it.
 * Block and reset: the packet is dropped with ``RULE`` and its direction is
-  blocked at the block point. A later packet of the direction with any byte
-  or its FIN at or past the block point is dropped with ``BLOCKED``, and is
-  not scanned.
+  blocked at the block point. Every later packet of the direction with
+  payload or a FIN is dropped with ``BLOCKED``, wherever its bytes lie, and
+  is not scanned.
 * Reset also sends the flow to closed and drops every later packet of both
   directions with ``RESET_FLOW`` until the entry is refilled or a new
   connection starts. Two RSTs are sent (see RST generation).
 
-The blocked rule is applied before any other: a job of a blocked direction,
-whatever its kind, is dropped with ``BLOCKED`` when a byte or its FIN is at
-or past the block point, and forwarded unscanned otherwise.
+The blocked rule is applied before any other: a job of a blocked direction
+that carries payload or a FIN is dropped with ``BLOCKED`` and not scanned; a
+job without either is forwarded unscanned. A direction whose ``scan_reset``
+is set (a new connection on the tuple, TCP rule 1) has its whole scan part
+reset by its next job, blocked state and block point included, before the
+blocked rule is applied.
 
 A packet with a block or reset match is scanned to its end and all its
 matches count; its block point is that of the first block or reset match.
@@ -978,7 +1027,8 @@ Alerts
 ------
 
 Every match raises one match alert (up to four a packet). A verdict with a
-flagged restart raises one restart alert. Alert beats are 128 bits; the
+flagged restart raises one restart alert. A ``NO_IMAGE`` verdict raises one
+halt alert and nothing else (see Scan halted). Alert beats are 128 bits; the
 fields are numeric values in ``tdata``.
 
 .. list-table:: Match alert
@@ -1031,6 +1081,22 @@ fields are numeric values in ``tdata``.
      - generation
    * - [63:32]
      - flow id
+   * - [127:64]
+     - timestamp
+
+.. list-table:: Halt alert (one beat)
+   :header-rows: 1
+
+   * - bits
+     - field
+   * - [3:0]
+     - type = 3
+   * - [5], [8:6]
+     - direction bit, ingress port
+   * - [23:16]
+     - generation
+   * - [63:32]
+     - flow id, 32'hFFFF_FFFF for an untracked packet
    * - [127:64]
      - timestamp
 
@@ -1160,8 +1226,7 @@ Registers are 32 bits at byte offsets. Reserved bits read 0. Unmapped and
 unaligned addresses read 0 and ignore writes, and every access gets an OKAY
 response. AW and W may arrive in either order. The low six bits of
 ``IMAGE_BASE`` are ignored (images are beat aligned). ``STATUS.image_valid``
-clears at the first row write of a load, when the pause begins, and is set
-again when the load is done.
+reads as the inverse of ``STATUS.scan_halted`` (see Scan halted).
 
 .. list-table::
    :header-rows: 1
@@ -1190,7 +1255,8 @@ again when the load is done.
      - ``STATUS``
      - RO
      - [0] clear busy, [1] load busy, [2] image valid, [3] load error, [4]
-       table error (until a table clear has finished)
+       table error (until a table clear has finished), [5] scan halted
+       (reset value 1)
    * - 0x014
      - ``FREE_CELLS``
      - RO
@@ -1394,5 +1460,13 @@ Limits
 
 * Where a retransmission covers a record with no following record and does
   not end at N, only its CRC can be compared.
+* Every segment with payload or a FIN of a blocked direction is dropped,
+  retransmissions of clean bytes before the block point included, so a
+  clean segment lost downstream before the block point is not delivered
+  again.
+* After a block rule alone the flow stays established: a new SYN on its
+  tuple takes ``SYN_EST`` and the tuple stays blocked until the flow closes
+  or ages out. Only a new connection, which follows a close (an honoured
+  RST, both FINs, a reset rule or ``NO_IMAGE``), clears the blocked state.
 * Software must not load more images than the generation counter counts
   (256) within one flow idle timeout.
