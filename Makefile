@@ -10,7 +10,7 @@ SHELL     := /bin/bash
 
 include tools/tools.mk
 
-.PHONY: all ci ci-targets lint test test-suite coverage elab synth model mutants formal formal-report formal-proofs formal-sva clean
+.PHONY: all ci ci-targets lint test test-suite coverage elab synth pnr equivalence model mutants formal formal-report formal-proofs formal-sva clean
 
 all: ci
 
@@ -149,8 +149,39 @@ formal-run-%:
 # Large build with RAM macros at 400 MHz; reports under build/synth/.
 synth:
 	@mkdir -p $(BUILD_DIR)/synth
-	$(call synth_run,ndp_top,syn/ndp_top.sdc,$(BUILD_DIR)/synth,rtl/large.f syn/macros.f)
+	$(call synth_run,ndp_top,syn/ndp.sdc,$(BUILD_DIR)/synth,rtl/large.f syn/macros.f)
 	@cat $(BUILD_DIR)/synth/units.txt
+
+# LAYOUT (outside CI)
+# Each unit is synthesized alone and laid out from syn/config.mk, then timed
+# after routing at both corners and its routed netlist checked against the RTL.
+# Two units run at once on four cores each. A subset is given as
+# make pnr UNITS="ndp_tcp ndp_pbuf". The scan unit is laid out from the small
+# build (syn/README.rst gives the reason).
+UNITS            ?= ndp_tcp ndp_pbuf ndp_regs ndp_parse ndp_act ndp_flow ndp_disp ndp_scan
+PNR_BUILD        ?= large
+PNR_BUILD_ndp_scan ?= small
+PNR_JOBS         ?= 2
+
+pnr_build = $(or $(PNR_BUILD_$(1)),$(PNR_BUILD))
+pnr_homes = $(foreach unit,$(UNITS),$(BUILD_DIR)/pnr/$(call pnr_build,$(unit))/$(unit))
+
+pnr:
+	+@$(MAKE) --no-print-directory -k -j$(PNR_JOBS) $(addprefix pnr-unit-,$(UNITS)); \
+	$(PYTHON) syn/pnr_report.py $(pnr_homes) | tee $(BUILD_DIR)/pnr/report.txt; \
+	exit $${PIPESTATUS[0]}
+
+pnr-unit-%:
+	@mkdir -p $(BUILD_DIR)/pnr
+	$(call pnr_run,$*,$(call pnr_build,$*),wrapper synth flow timing equivalence)
+
+# Equivalence of the routed netlists of an earlier make pnr, checked again.
+equivalence:
+	+@$(MAKE) --no-print-directory -k -j$(PNR_JOBS) $(addprefix equivalence-unit-,$(UNITS)); \
+	$(PYTHON) syn/pnr_report.py $(pnr_homes)
+
+equivalence-unit-%:
+	$(call pnr_run,$*,$(call pnr_build,$*),equivalence)
 
 # PROTOCOL MODELS (outside CI)
 model:

@@ -1,19 +1,24 @@
-# Layout settings of the large build for the OpenROAD flow scripts on ASAP7.
+# Layout of one unit on ASAP7, set by UNIT and BUILD.
 
-export DESIGN_NAME     = ndp_top
-export DESIGN_NICKNAME = ndp_top
+UNIT  ?= ndp_tcp
+BUILD ?= large
+
+SYN_HOME  := $(realpath $(dir $(lastword $(MAKEFILE_LIST))))
+UNIT_HOME := $(abspath $(SYN_HOME)/../build/pnr/$(BUILD)/$(UNIT))
+
+export DESIGN_NAME     = $(UNIT)_unit
+export DESIGN_NICKNAME = $(UNIT)
 export PLATFORM        = asap7
+export WORK_HOME       = $(UNIT_HOME)/flow
 
-export SDC_FILE            = $(realpath $(dir $(lastword $(MAKEFILE_LIST))))/ndp_top.sdc
-export SYNTH_NETLIST_FILES = $(realpath $(dir $(lastword $(MAKEFILE_LIST)))/../build/synth)/ndp_top.v
+export SDC_FILE            = $(SYN_HOME)/ndp.sdc
+export SYNTH_NETLIST_FILES = $(UNIT_HOME)/synth/$(UNIT)_unit.v
 
 # RAM MACROS
-MACROS = fakeram7_256x256 fakeram7_2048x39 fakeram7_128x64 fakeram7_256x32 \
-         fakeram_32x46 fakeram_512x8 \
-         fakeregfile_128x64 fakeregfile_64x64 fakeregfile_32x46
-
-export ADDITIONAL_LEFS = $(foreach macro,$(MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)
-export ADDITIONAL_LIBS = $(foreach macro,$(MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
+# Every macro of the platform is read, as each unit uses its own subset.
+export ADDITIONAL_LEFS = $(sort $(wildcard $(PLATFORM_DIR)/lef/fakeram*.lef $(PLATFORM_DIR)/lef/fakeregfile*.lef))
+export ADDITIONAL_LIBS = $(sort $(wildcard $(PLATFORM_DIR)/lib/NLDM/fakeram*.lib $(PLATFORM_DIR)/lib/NLDM/fakeregfile*.lib))
+export GDS_ALLOW_EMPTY = fake.*
 
 # CORNERS
 export CORNER       = WC
@@ -21,7 +26,16 @@ export CORNERS      = WC BC
 export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
-# FLOORPLAN
-export CORE_UTILIZATION = 40
+# FLOORPLAN AND PLACEMENT
+UTILIZATION_ndp_pbuf = 30
+UTILIZATION_ndp_flow = 30
+UTILIZATION_ndp_scan = 30
+
+export CORE_UTILIZATION = $(or $(UTILIZATION_$(UNIT)),40)
+export CORE_ASPECT_RATIO = 1
 export MACRO_PLACE_HALO = 2 2
-export GDS_ALLOW_EMPTY  = fake.*
+export PLACE_DENSITY_LB_ADDON = 0.10
+
+# TIMING REPAIR
+export HOLD_SLACK_MARGIN = 5
+export SETUP_SLACK_MARGIN = 0
