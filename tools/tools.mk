@@ -28,3 +28,14 @@ SIM_CHECK_TEST  ?= test_flow.HandshakeAlertCloseTest
 
 sim-check:
 	bash tools/sim_check.sh $(SIM_CHECK_BUILD) $(SIM_CHECK_TEST) $(BUILD_DIR)/sim-check
+
+# LAYOUT AND EQUIVALENCE
+# pnr_unit.sh synthesizes one unit with gatesyn (--same-polarity, --stages),
+# lays it out under the OpenROAD flow scripts with laypnr as OPENROAD_EXE,
+# times it after routing and proves the routed netlist against the RTL with
+# eqcheck. Only an eqcheck exit of 0 counts as proved.
+# pnr_run(unit, build, steps)
+pnr_run = bash tools/pnr_unit.sh $(1) $(2) $(3)
+
+eqcheck: equivalence
+.PHONY: eqcheck
