@@ -39,3 +39,6 @@ export PLACE_DENSITY_LB_ADDON = 0.10
 # TIMING REPAIR
 export HOLD_SLACK_MARGIN = 5
 export SETUP_SLACK_MARGIN = 0
+
+# The reset input is timed from the clock tree on.
+export PRE_CTS_TCL = $(SYN_HOME)/reset_timing.tcl

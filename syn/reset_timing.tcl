@@ -1,0 +1,3 @@
+# Read the constraints again with rst_n timed, as placement has buffered its tree.
+set ::env(NDP_RESET_TIMED) 1
+read_sdc [file join [file dirname [info script]] ndp.sdc]
