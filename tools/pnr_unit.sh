@@ -32,9 +32,10 @@ for file in "${libs[@]}"; do
 done
 sources=(-f "$root/rtl/$build.f" -f "$root/syn/macros.f" "$home/synth/$top.sv")
 
+# The virtual clock of the port delays (syn/ndp.sdc) follows the unit's tree.
 flow_make() {
   make -f "$FLOW_HOME/Makefile" DESIGN_CONFIG="$root/syn/config.mk" UNIT="$unit" BUILD="$build" \
-    OPENROAD_EXE="$(command -v laypnr)" NUM_CORES="$cores" "$@"
+    OPENROAD_EXE="$(command -v laypnr)" NUM_CORES="$cores" PRE_FLOORPLAN_TCL="$root/tools/align_clocks.tcl" "$@"
 }
 
 fail() {
