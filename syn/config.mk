@@ -27,13 +27,22 @@ export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
 # FLOORPLAN AND PLACEMENT
-UTILIZATION_ndp_pbuf = 30
-UTILIZATION_ndp_flow = 30
-UTILIZATION_ndp_scan = 30
+UTILIZATION_ndp_regs = 30
+UTILIZATION_ndp_pbuf = 50
+UTILIZATION_ndp_flow = 50
+UTILIZATION_ndp_scan = 50
 
 export CORE_UTILIZATION = $(or $(UTILIZATION_$(UNIT)),40)
 export CORE_ASPECT_RATIO = 1
 export MACRO_PLACE_HALO = 2 2
+
+# Macros stand in columns at the left and right edges of the core
+# (macro_place.tcl), so ports go on the top and bottom edges.
+HAS_MACROS := $(shell grep -l -m1 -E '^ *fake(ram|regfile)' $(SYNTH_NETLIST_FILES) 2>/dev/null)
+ifneq ($(HAS_MACROS),)
+export POST_MACRO_PLACE_TCL = $(SYN_HOME)/macro_place.tcl
+export PLACE_PINS_ARGS      = -exclude left:* -exclude right:*
+endif
 export PLACE_DENSITY_LB_ADDON = 0.10
 
 # TIMING REPAIR
