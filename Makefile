@@ -156,12 +156,13 @@ synth:
 # Each unit is synthesized alone and laid out from syn/config.mk, then timed
 # after routing at both corners and its routed netlist checked against the RTL.
 # Two units run at once on four cores each. A subset is given as
-# make pnr UNITS="ndp_tcp ndp_pbuf". The scan unit is laid out from the small
-# build (syn/README.rst gives the reason).
-UNITS            ?= ndp_tcp ndp_pbuf ndp_regs ndp_parse ndp_act ndp_flow ndp_disp ndp_scan
-PNR_BUILD        ?= large
+# make pnr UNITS="ndp_tcp ndp_pbuf". The scan unit and the packet buffer are
+# laid out from the small build (syn/README.rst gives the reason).
+UNITS              ?= ndp_tcp ndp_pbuf ndp_regs ndp_parse ndp_act ndp_flow ndp_disp ndp_scan
+PNR_BUILD          ?= large
 PNR_BUILD_ndp_scan ?= small
-PNR_JOBS         ?= 2
+PNR_BUILD_ndp_pbuf ?= small
+PNR_JOBS           ?= 2
 
 pnr_build = $(or $(PNR_BUILD_$(1)),$(PNR_BUILD))
 pnr_homes = $(foreach unit,$(UNITS),$(BUILD_DIR)/pnr/$(call pnr_build,$(unit))/$(unit))
