@@ -9,11 +9,6 @@ set dbu [$block getDbUnitsPerMicron]
 set core [$block getCoreArea]
 lassign $::env(MACRO_PLACE_HALO) halo_x halo_y
 
-set core_left [expr {[$core xMin] / double($dbu)}]
-set core_bottom [expr {[$core yMin] / double($dbu)}]
-set core_right [expr {[$core xMax] / double($dbu)}]
-set core_top [expr {[$core yMax] / double($dbu)}]
-
 set macros {}
 foreach inst [$block getInsts] {
   set master [$inst getMaster]
@@ -23,6 +18,37 @@ foreach inst [$block getInsts] {
   }
 }
 set macros [lsort -index 1 $macros]
+
+# PIN TRACKS
+# A macro's pins are only a track wide, so each column is put where its pins
+# lie on the M4 tracks and their edge on an M5 track. Off the tracks, the
+# router met end-of-line and spacing faults at every pin.
+set tech [[ord::get_db] getTech]
+lassign [[$block findTrackGrid [$tech findLayer M4]] getGridPatternY 0] y_origin y_count y_step
+lassign [[$block findTrackGrid [$tech findLayer M5]] getGridPatternX 0] x_origin x_count x_step
+
+proc pin_center {master} {
+  foreach term [$master getMTerms] {
+    if {[$term getSigType] ne "SIGNAL"} {
+      continue
+    }
+    foreach pin [$term getMPins] {
+      foreach box [$pin getGeometry] {
+        return [list [expr {([$box xMin] + [$box xMax]) / 2}] [expr {([$box yMin] + [$box yMax]) / 2}]]
+      }
+    }
+  }
+  return {0 0}
+}
+
+# The first value from value up that leaves offset on the grid of origin and step.
+proc on_grid {value offset origin step} {
+  set remainder [expr {($value + $offset - $origin) % $step}]
+  if {$remainder == 0} {
+    return $value
+  }
+  return [expr {$value + $step - $remainder}]
+}
 set macros [lsort -integer -decreasing -index 0 $macros]
 
 # COLUMNS
@@ -31,56 +57,62 @@ set macros [lsort -integer -decreasing -index 0 $macros]
 # middle, so the macros of one array stay on one side. On the left they are
 # mirrored, so their pins face the middle too. Columns stand a channel apart
 # for the pins to escape, as one of twice the halo did not route.
-set channel [expr {2 * $halo_x + 8.0}]
+set halo_x_dbu [expr {round($halo_x * $dbu)}]
+set halo_y_dbu [expr {round($halo_y * $dbu)}]
+set channel [expr {2 * $halo_x_dbu + round(8.0 * $dbu)}]
 set columns {}
 set column {}
-set y [expr {$core_bottom + $halo_y}]
+set y [expr {[$core yMin] + $halo_y_dbu}]
 foreach entry $macros {
   set inst [lindex $entry 2]
-  set height [expr {[[$inst getMaster] getHeight] / double($dbu)}]
-  if {$y + $height + $halo_y > $core_top} {
+  set master [$inst getMaster]
+  lassign [pin_center $master] pin_x pin_y
+  set y [on_grid $y $pin_y $y_origin $y_step]
+  if {$y + [$master getHeight] + $halo_y_dbu > [$core yMax]} {
     lappend columns $column
     set column {}
-    set y [expr {$core_bottom + $halo_y}]
+    set y [on_grid [expr {[$core yMin] + $halo_y_dbu}] $pin_y $y_origin $y_step]
   }
   lappend column [list $inst $y]
-  set y [expr {$y + $height + 2 * $halo_y}]
+  set y [expr {$y + [$master getHeight] + 2 * $halo_y_dbu}]
 }
 if {[llength $column] > 0} {
   lappend columns $column
 }
 
 set right_count [expr {([llength $columns] + 1) / 2}]
-set edge(right) [expr {$core_right - $halo_x}]
-set edge(left) [expr {$core_left + $halo_x}]
+set edge(right) [expr {[$core xMax] - $halo_x_dbu}]
+set edge(left) [expr {[$core xMin] + $halo_x_dbu}]
 set index 0
 foreach column $columns {
   set side [expr {$index < $right_count ? "right" : "left"}]
-  set width 0.0
+  set width 0
   foreach item $column {
-    set width [expr {max($width, [[[lindex $item 0] getMaster] getWidth] / double($dbu))}]
+    set width [expr {max($width, [[[lindex $item 0] getMaster] getWidth])}]
   }
   foreach item $column {
     lassign $item inst y
-    set macro_width [expr {[[$inst getMaster] getWidth] / double($dbu)}]
+    set master [$inst getMaster]
+    set macro_width [$master getWidth]
+    lassign [pin_center $master] pin_x pin_y
     if {$side eq "right"} {
-      set x [expr {$edge(right) - $macro_width}]
-      set orientation R0
+      set x [on_grid [expr {$edge(right) - $macro_width - $x_step}] $pin_x $x_origin $x_step]
+      $inst setOrient R0
     } else {
-      set x $edge(left)
-      set orientation MY
+      set x [on_grid $edge(left) [expr {$macro_width - $pin_x}] $x_origin $x_step]
+      $inst setOrient MY
     }
-    place_macro -macro_name [$inst getName] -location [list $x $y] -orientation $orientation -allow_overlap
+    $inst setLocation $x $y
     $inst setPlacementStatus FIRM
   }
   if {$side eq "right"} {
-    set edge(right) [expr {$edge(right) - $width - $channel}]
+    set edge(right) [expr {$edge(right) - $width - $x_step - $channel}]
   } else {
-    set edge(left) [expr {$edge(left) + $width + $channel}]
+    set edge(left) [expr {$edge(left) + $width + $x_step + $channel}]
   }
   if {$edge(left) >= $edge(right)} {
     error "macro columns do not fit in the core"
   }
   incr index
 }
-puts "Macro columns: [llength $macros] macros in [llength $columns] columns, cells between [format %.1f $edge(left)] and [format %.1f $edge(right)] um"
+puts "Macro columns: [llength $macros] macros in [llength $columns] columns, cells between [format %.1f [expr {$edge(left) / double($dbu)}]] and [format %.1f [expr {$edge(right) / double($dbu)}]] um"
