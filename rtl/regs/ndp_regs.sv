@@ -123,13 +123,12 @@ module ndp_regs
   logic   [HASH_WORDS-1:0][31:0] hash_key;  // word 0 holds the first key bytes
   logic   [  INT_BITS-1:0]       int_status;
   logic   [  INT_BITS-1:0]       int_mask;
-  logic                          image_valid;
   logic                          load_error;
+  logic                          scan_halted;
 
   // EVENTS
   logic                          load_start;
   logic                          load_busy;
-  logic                          load_written;
   logic                          load_done;
   logic                          load_fail;
   logic                          clear_busy_q;
@@ -280,17 +279,10 @@ module ndp_regs
   // LOADER RESULTS AND STATUS
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      image_valid <= 1'b0;
-      load_error  <= 1'b0;
+      load_error <= 1'b0;
     end else begin
       if (load_start) begin
         load_error <= 1'b0;
-      end
-      if (load_written) begin
-        image_valid <= 1'b0;
-      end
-      if (load_done) begin
-        image_valid <= 1'b1;
       end
       if (load_fail) begin
         load_error <= 1'b1;
@@ -408,7 +400,8 @@ module ndp_regs
       A_ID: rd_value = ID_VALUE;
       A_BUILD: rd_value = {15'd0, SMALL, 8'(MSHRS), 8'(ENGINES)};
       A_CTRL: rd_value = 32'(enable);
-      A_STATUS: rd_value = {27'd0, table_error, load_error, image_valid, load_busy, clear_busy};
+      A_STATUS:
+      rd_value = {26'd0, scan_halted, table_error, load_error, !scan_halted, load_busy, clear_busy};
       A_FREE_CELLS: rd_value = 32'(free_cells);
       A_INT_STATUS: rd_value = 32'(int_status);
       A_INT_MASK: rd_value = 32'(int_mask);
@@ -488,18 +481,18 @@ module ndp_regs
 
   // IMAGE LOADER
   ndp_regs_loader u_loader (
-      .clk           (clk),
-      .rst_n         (rst_n),
-      .start         (load_start),
-      .image_beat    (image_base[AXI_ADDR_W-1:6]),
-      .axi           (axi),
-      .tab           (tab),
-      .busy          (load_busy),
-      .tables_written(load_written),
-      .done          (load_done),
-      .error         (load_fail),
-      .generation    (generation),
-      .start_state   (start_state)
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .start      (load_start),
+      .image_beat (image_base[AXI_ADDR_W-1:6]),
+      .axi        (axi),
+      .tab        (tab),
+      .busy       (load_busy),
+      .done       (load_done),
+      .error      (load_fail),
+      .scan_halted(scan_halted),
+      .generation (generation),
+      .start_state(start_state)
   );
 
   // CONFIGURATION
@@ -525,7 +518,7 @@ module ndp_regs
     cfg.quantum        = quantum;
     cfg.generation     = generation;
     cfg.start_state    = start_state;
-    cfg.scan_halted    = 1'b0;
+    cfg.scan_halted    = scan_halted;
   end
 
 endmodule

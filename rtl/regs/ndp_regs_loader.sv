@@ -15,9 +15,9 @@ module ndp_regs_loader
     ndp_tab_if.loader tab,
 
     output logic               busy,
-    output logic               tables_written,  // first row write of a load
     output logic               done,
     output logic               error,
+    output logic               scan_halted,
     output logic [  GEN_W-1:0] generation,
     output logic [STATE_W-1:0] start_state
 );
@@ -49,7 +49,6 @@ module ndp_regs_loader
   logic        [    BEAT_W-1:0] reserved;  // staging entries promised to requested beats
   logic                         header_seen;
   logic                         header_ok;
-  logic                         rows_written;
 
   // HEADER FIELDS
   logic        [          31:0] hdr_magic;
@@ -227,6 +226,21 @@ module ndp_regs_loader
     end
   end
 
+  // SCAN HALTED
+  // An error counts as during the pause when the loader sees it (a cycle after
+  // its R handshake) while pause_req is high, beats of bursts issued before the
+  // pause included. The pause then falls at the next edge, where scan halts.
+  // An error seen in the cycle whose edge would raise pause_req gives no pause.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      scan_halted <= 1'b1;
+    end else if (state == LD_SWAP) begin
+      scan_halted <= 1'b0;
+    end else if ((state == LD_RUN) && tab.pause_req && beat_error) begin
+      scan_halted <= 1'b1;
+    end
+  end
+
   // TABLE WRITES
   assign tab.swap   = (state == LD_SWAP);
   assign write_go   = (state == LD_RUN) && header_ok && stage_valid && (!row_phase || tab.paused);
@@ -265,29 +279,26 @@ module ndp_regs_loader
   // LOAD SEQUENCE
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      state          <= LD_IDLE;
-      next_addr      <= '0;
-      issued         <= '0;
-      received       <= '0;
-      limit          <= '0;
-      written        <= '0;
-      reserved       <= '0;
-      header_seen    <= 1'b0;
-      header_ok      <= 1'b0;
-      hdr_check      <= 1'b0;
-      rows_written   <= 1'b0;
-      sel            <= TW_CMAP;
-      index          <= '0;
-      tables_written <= 1'b0;
-      done           <= 1'b0;
-      error          <= 1'b0;
-      generation     <= '0;
-      start_state    <= '0;
+      state       <= LD_IDLE;
+      next_addr   <= '0;
+      issued      <= '0;
+      received    <= '0;
+      limit       <= '0;
+      written     <= '0;
+      reserved    <= '0;
+      header_seen <= 1'b0;
+      header_ok   <= 1'b0;
+      hdr_check   <= 1'b0;
+      sel         <= TW_CMAP;
+      index       <= '0;
+      done        <= 1'b0;
+      error       <= 1'b0;
+      generation  <= '0;
+      start_state <= '0;
     end else begin
-      tables_written <= write_go && row_phase && !rows_written;
-      done           <= 1'b0;
-      error          <= 1'b0;
-      hdr_check      <= beat_header;
+      done      <= 1'b0;
+      error     <= 1'b0;
+      hdr_check <= beat_header;
 
       if (issue) begin
         next_addr <= next_addr + (AXI_ADDR_W'(burst_len_q) << BEAT_SHIFT);
@@ -306,8 +317,7 @@ module ndp_regs_loader
                 - (write_go ? BEAT_W'(1) : '0);
 
       if (write_go) begin
-        written      <= written + BEAT_W'(1);
-        rows_written <= rows_written || row_phase;
+        written <= written + BEAT_W'(1);
         if (index == index_end) begin
           index <= '0;
           sel   <= tab_sel_e'(sel + 3'd1);
@@ -319,18 +329,17 @@ module ndp_regs_loader
       unique case (state)
         LD_IDLE: begin
           if (start) begin
-            state        <= LD_RUN;
-            next_addr    <= {image_beat, BEAT_SHIFT'(0)};
-            issued       <= '0;
-            received     <= '0;
-            limit        <= MIN_BEATS;
-            written      <= '0;
-            reserved     <= '0;
-            header_seen  <= 1'b0;
-            header_ok    <= 1'b0;
-            rows_written <= 1'b0;
-            sel          <= TW_CMAP;
-            index        <= '0;
+            state       <= LD_RUN;
+            next_addr   <= {image_beat, BEAT_SHIFT'(0)};
+            issued      <= '0;
+            received    <= '0;
+            limit       <= MIN_BEATS;
+            written     <= '0;
+            reserved    <= '0;
+            header_seen <= 1'b0;
+            header_ok   <= 1'b0;
+            sel         <= TW_CMAP;
+            index       <= '0;
           end
         end
 
