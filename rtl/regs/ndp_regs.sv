@@ -277,6 +277,8 @@ module ndp_regs
   end
 
   // LOADER RESULTS AND STATUS
+  // The loader raises done or error in its last busy cycle, so the error bit
+  // and the interrupt bits are set at the edge at which load_busy falls.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       load_error <= 1'b0;

@@ -15,8 +15,8 @@ module ndp_regs_loader
     ndp_tab_if.loader tab,
 
     output logic               busy,
-    output logic               done,
-    output logic               error,
+    output logic               done,         // last busy cycle of a load that swapped
+    output logic               error,        // last busy cycle of a load that failed
     output logic               scan_halted,
     output logic [  GEN_W-1:0] generation,
     output logic [STATE_W-1:0] start_state
@@ -49,6 +49,7 @@ module ndp_regs_loader
   logic        [    BEAT_W-1:0] reserved;  // staging entries promised to requested beats
   logic                         header_seen;
   logic                         header_ok;
+  logic                         active;
 
   // HEADER FIELDS
   logic        [          31:0] hdr_magic;
@@ -86,7 +87,11 @@ module ndp_regs_loader
   logic        [          11:0] index;
   logic        [          11:0] index_end;  // last index of the current table
 
-  assign busy = (state != LD_IDLE);
+  // The done and error pulses follow the return to idle by a cycle, and busy
+  // covers them, so the status and interrupt bits are set at the edge at
+  // which busy falls and a new load can never meet a late pulse.
+  assign active = (state != LD_IDLE);
+  assign busy = active || done || error;
 
   // READ ISSUE
   // Bursts stop at 4 KB pages and are only issued when the staging buffer
@@ -155,7 +160,7 @@ module ndp_regs_loader
   // READ DATA
   // Beats are registered with their error check before any count sees them,
   // because the read data comes from the arbiter's slice with its fan-out.
-  assign axi.rready = busy;
+  assign axi.rready = active;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
