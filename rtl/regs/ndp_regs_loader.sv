@@ -247,10 +247,13 @@ module ndp_regs_loader
   end
 
   // TABLE WRITES
-  assign tab.swap   = (state == LD_SWAP);
-  assign write_go   = (state == LD_RUN) && header_ok && stage_valid && (!row_phase || tab.paused);
+  // No row is written in the cycle an error is seen, because the pause falls
+  // at its edge and the write would reach the copies after it.
+  assign tab.swap = (state == LD_SWAP);
+  assign write_go = (state == LD_RUN) && header_ok && stage_valid && (!row_phase || tab.paused) &&
+                    !beat_error;
   assign last_write = write_go && (written == limit - BEAT_W'(2));
-  assign stage_pop  = write_go || (state == LD_DRAIN);
+  assign stage_pop = write_go || (state == LD_DRAIN);
 
   always_comb begin
     unique case (sel)
