@@ -1,4 +1,4 @@
-// Register block rules: AXI4-Lite responses, loader bursts and table writes.
+// Register block rules: AXI4-Lite responses, loader bursts, table writes and scan halt.
 module ndp_regs_chk
   import ndp_pkg::*;
 (
@@ -24,8 +24,16 @@ module ndp_regs_chk
     input logic [          12:0] reserved,
     input logic                  stage_push,
     input logic [          10:0] stage_count,
+    input logic [          12:0] issued,
     input logic [          12:0] received,
     input logic [          12:0] limit,
+    input logic                  beat_valid,
+    input logic                  beat_error,
+
+    // LOAD RESULTS
+    input logic load_busy,
+    input logic load_error,
+    input logic scan_halted,
 
     // TABLE WRITES
     input logic     tab_wr_valid,
@@ -43,6 +51,18 @@ module ndp_regs_chk
   localparam int STAGE_DEPTH = 1024;
   localparam int PAUSE_LEVEL = 640;
   localparam int PAGE_BEATS = 64;
+  localparam int INT_LOAD_DONE = 0;
+  localparam int INT_LOAD_ERROR = 3;
+
+  logic load_failed;  // an error response seen by the load in progress
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || !load_busy) begin
+      load_failed <= 1'b0;
+    end else if (beat_error) begin
+      load_failed <= 1'b1;
+    end
+  end
 
   // AXI4-LITE RESPONSES
   a_b_hold :
@@ -104,6 +124,79 @@ module ndp_regs_chk
       limit
   )));
 
+  // No pause follows an error response seen in or before the cycle that
+  // would raise it.
+  a_no_pause_after_error :
+  assert property (@(posedge clk) disable iff (!rst_n) $rose(
+      pause_req
+  ) |-> !$past(
+      load_failed
+  ) && !$past(
+      beat_error
+  ));
+
+  // SCAN HALTED
+  a_halt_edge :
+  assert property (@(posedge clk) disable iff (!rst_n) $past(
+      rst_n
+  ) && $changed(
+      scan_halted
+  ) |-> $fell(
+      pause_req
+  ));
+
+  a_halt_set :
+  assert property (@(posedge clk) disable iff (!rst_n) $fell(
+      pause_req
+  ) && $past(
+      beat_error
+  ) |-> scan_halted);
+
+  a_halt_clear :
+  assert property (@(posedge clk) disable iff (!rst_n) $fell(
+      pause_req
+  ) && $past(
+      swap
+  ) |-> !scan_halted);
+
+  a_halt_rise_cause :
+  assert property (@(posedge clk) disable iff (!rst_n) $past(
+      rst_n
+  ) && $rose(
+      scan_halted
+  ) |-> $past(
+      beat_error
+  ));
+
+  // LOAD END
+  // Busy falls with every requested beat returned and no row left staged.
+  a_busy_drained :
+  assert property (@(posedge clk) disable iff (!rst_n) $fell(
+      load_busy
+  ) |-> !arvalid && (received == issued) && !beat_valid && (stage_count == '0));
+
+  a_end_flags :
+  assert property (@(posedge clk) disable iff (!rst_n) $fell(
+      load_busy
+  ) |-> (load_error ? int_status[INT_LOAD_ERROR] : int_status[INT_LOAD_DONE]));
+
+  a_done_flag_rise :
+  assert property (@(posedge clk) disable iff (!rst_n) $rose(
+      int_status[INT_LOAD_DONE]
+  ) |-> $fell(
+      load_busy
+  ) && !load_error);
+
+  a_error_flag_rise :
+  assert property (@(posedge clk) disable iff (!rst_n) $rose(
+      int_status[INT_LOAD_ERROR]
+  ) |-> $fell(
+      load_busy
+  ) && load_error);
+
+  a_error_rise :
+  assert property (@(posedge clk) disable iff (!rst_n) $rose(load_error) |-> $fell(load_busy));
+
   // INTERRUPT LEVEL
   a_irq :
   assert property (@(posedge clk) disable iff (!rst_n) ##1 irq == $past(|(int_status & int_mask)));
@@ -134,8 +227,14 @@ bind ndp_regs ndp_regs_chk u_regs_chk (
     .pause_req   (tab.pause_req),
     .paused      (tab.paused),
     .swap        (tab.swap),
+    .issued      (u_loader.issued),
     .received    (u_loader.received),
     .limit       (u_loader.limit),
+    .beat_valid  (u_loader.r_valid),
+    .beat_error  (u_loader.beat_error),
+    .load_busy   (load_busy),
+    .load_error  (load_error),
+    .scan_halted (scan_halted),
     .int_status  (int_status),
     .int_mask    (int_mask),
     .irq         (irq)
