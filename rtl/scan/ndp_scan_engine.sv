@@ -85,9 +85,8 @@ module ndp_scan_engine
   } job_mode_e;
 
   typedef struct packed {
-    job_t        job;
-    logic        last;
-    logic [31:0] job_end;  // seq + pay_len + FIN
+    job_t job;
+    logic last;
   } queued_job_t;
 
   // COMMAND INTAKE
@@ -126,6 +125,7 @@ module ndp_scan_engine
   logic                           head_pseudo;
   logic                           head_fresh;
   logic                           head_blocked;
+  logic                           head_carries;  // payload or FIN
   logic                           head_flagged;
   logic                           head_scan;
   logic                           head_fetched;
@@ -201,9 +201,8 @@ module ndp_scan_engine
     end
   end
 
-  assign jobq_in.job     = cmd.job;
-  assign jobq_in.last    = cmd.last;
-  assign jobq_in.job_end = cmd.job.seq + 32'(cmd.job.pay_len) + 32'(cmd.job.flags[TCP_FIN]);
+  assign jobq_in.job  = cmd.job;
+  assign jobq_in.last = cmd.last;
 
   // The prefetch reads the queue through its own cursor, which an abandoned
   // job moves back to the head so that the job is fetched again.
@@ -283,6 +282,7 @@ module ndp_scan_engine
   assign head_blocked = !head_pseudo && head_ctx.blocked;
   assign head_flagged = !head_pseudo && !head_blocked && head.job.restart;
   assign head_fetched = (head.job.pay_len != '0) && (head.job.kind != SK_EMPTY);
+  assign head_carries = (head.job.pay_len != '0) || head.job.flags[TCP_FIN];
   assign head_scan = !head_blocked && head_fetched;
   assign decide = (ctl == CT_IDLE) && jobq_valid && !pause;
   assign run_start = decide && head_scan;
@@ -408,10 +408,10 @@ module ndp_scan_engine
                          (!head_pseudo && !head_blocked &&
                           (head_ctx.point[PT_RESTART_BIT] || head.job.restart));
       end
-      // A blocked head takes the stored scan part as it is, so the block
-      // point is compared from the register and not through the head's select.
+      // A blocked direction drops every job with payload or a FIN, wherever
+      // its bytes lie, so a forged resend of clean bytes is never forwarded.
       if (head_blocked) begin
-        job_mode <= seq_lt(ctx.point, head.job_end) ? JM_BLOCK_DROP : JM_BLOCK_FORWARD;
+        job_mode <= head_carries ? JM_BLOCK_DROP : JM_BLOCK_FORWARD;
       end else if (head.job.kind == SK_RETRANS) begin
         job_mode <= JM_RETRANS;
       end else if (head_scan) begin

@@ -8,7 +8,7 @@ from cocotb.triggers import RisingEdge
 import ndp_types as T
 from model.dfa import IMG_ROW_BASE, build_dfa, load_rules
 from model.layout import SCAN_DIR, make_point, point_fields
-from model.ndp import crc32c, seq_lt
+from model.ndp import crc32c
 from unit_bench import Cycles, Sink, seeded, start, watchdog
 
 RULES = pathlib.Path(__file__).resolve().parents[2] / "tests" / "cases" / "rules_basic.txt"
@@ -201,8 +201,7 @@ class ScanBench:
             result["verdict"] = T.VD_DROP if result["action"] >= 1 and matches else T.VD_FORWARD
             result["reason"] = T.RSN_RULE if result["verdict"] == T.VD_DROP else 0
         else:
-            end = (job["seq"] + len(payload) + (job.get("flags", 0) & 1)) & 0xFFFFFFFF
-            drop = seq_lt(scan["point"], end)
+            drop = bool(payload) or bool(job.get("flags", 0) & 1)
             result["verdict"] = T.VD_DROP if drop else T.VD_FORWARD
             result["reason"] = T.RSN_BLOCKED if drop else 0
         return SCAN_DIR.pack(scan), result
