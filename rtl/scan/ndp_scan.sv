@@ -4,7 +4,7 @@ module ndp_scan
 (
     input  logic              clk,
     input  logic              rst_n,
-    /* verilator lint_off UNUSEDSIGNAL */  // shared bundle, generation and start state used here
+    /* verilator lint_off UNUSEDSIGNAL */  // shared bundle, generation, start state and halt used here
     input  cfg_t              cfg,
     /* verilator lint_on UNUSEDSIGNAL */
            ndp_eng_if.scan    eng,
@@ -181,6 +181,7 @@ module ndp_scan
         .rst_n          (rst_n),
         .cfg_generation (cfg.generation),
         .cfg_start_state(cfg.start_state),
+        .cfg_scan_halted(cfg.scan_halted),
         .cmd_valid      (eng.cmd_valid[engine]),
         .cmd_ready      (eng.cmd_ready[engine]),
         .cmd            (eng.cmd[engine]),

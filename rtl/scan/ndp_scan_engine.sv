@@ -12,6 +12,7 @@ module ndp_scan_engine
     input logic               rst_n,
     input logic [  GEN_W-1:0] cfg_generation,
     input logic [STATE_W-1:0] cfg_start_state,
+    input logic               cfg_scan_halted,
 
     // COMMANDS AND HAND-BACK
     input  logic      cmd_valid,
@@ -81,7 +82,8 @@ module ndp_scan_engine
     JM_EMPTY,
     JM_RETRANS,
     JM_BLOCK_DROP,
-    JM_BLOCK_FORWARD
+    JM_BLOCK_FORWARD,
+    JM_NO_IMAGE
   } job_mode_e;
 
   typedef struct packed {
@@ -126,6 +128,7 @@ module ndp_scan_engine
   logic                           head_fresh;
   logic                           head_blocked;
   logic                           head_carries;  // payload or FIN
+  logic                           head_no_image;
   logic                           head_flagged;
   logic                           head_scan;
   logic                           head_fetched;
@@ -137,6 +140,7 @@ module ndp_scan_engine
   logic                           slot_write;
   logic                           ctx_commit;
   scan_dir_t                      ctx_scanned;
+  scan_dir_t                      ctx_no_image;
   verdict_t                       verdict;
 
   // BYTE PIPELINE
@@ -283,7 +287,8 @@ module ndp_scan_engine
   assign head_flagged = !head_pseudo && !head_blocked && head.job.restart;
   assign head_fetched = (head.job.pay_len != '0) && (head.job.kind != SK_EMPTY);
   assign head_carries = (head.job.pay_len != '0) || head.job.flags[TCP_FIN];
-  assign head_scan = !head_blocked && head_fetched;
+  assign head_no_image = !head_blocked && cfg_scan_halted && (head.job.pay_len != '0);
+  assign head_scan = !head_blocked && !cfg_scan_halted && head_fetched;
   assign decide = (ctl == CT_IDLE) && jobq_valid && !pause;
   assign run_start = decide && head_scan;
   assign head_state = point_state(head_ctx.point);
@@ -308,7 +313,7 @@ module ndp_scan_engine
           if (decide) begin
             if (head_scan) begin
               ctl <= CT_RUN;
-            end else if (head_blocked && head_fetched) begin
+            end else if (head_fetched) begin
               ctl <= CT_SKIP;
             end else begin
               ctl <= CT_FINISH;
@@ -398,7 +403,7 @@ module ndp_scan_engine
       job_start_state <= '0;
       job_gen         <= '0;
     end else if (decide) begin
-      job_gen_restart <= head_stale;
+      job_gen_restart <= head_stale && !head_no_image;
       job_gen         <= cfg_generation;
       job_start_state <= start_state;
       if (head.job.kind == SK_RETRANS) begin
@@ -412,6 +417,8 @@ module ndp_scan_engine
       // its bytes lie, so a forged resend of clean bytes is never forwarded.
       if (head_blocked) begin
         job_mode <= head_carries ? JM_BLOCK_DROP : JM_BLOCK_FORWARD;
+      end else if (head_no_image) begin
+        job_mode <= JM_NO_IMAGE;
       end else if (head.job.kind == SK_RETRANS) begin
         job_mode <= JM_RETRANS;
       end else if (head_scan) begin
@@ -442,6 +449,17 @@ module ndp_scan_engine
     end
   end
 
+  // Without an image the direction is left as a reset rule at the first
+  // payload byte would leave it.
+  always_comb begin
+    ctx_no_image         = ctx;
+    ctx_no_image.blocked = 1'b1;
+    ctx_no_image.point   = head.job.seq;
+    for (int slot = 0; slot < RECS; slot++) begin
+      ctx_no_image.rec[slot].cur_gen = 1'b0;
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       ctx <= '0;
@@ -461,6 +479,8 @@ module ndp_scan_engine
     end else if (ctx_commit && (job_mode == JM_SCAN) && !head_pseudo &&
                  (head.job.kind == SK_INORDER)) begin
       ctx <= ctx_scanned;
+    end else if (ctx_commit && (job_mode == JM_NO_IMAGE) && !head_pseudo) begin
+      ctx <= ctx_no_image;
     end else if (abandon_done && (job_mode == JM_SCAN) && !head_pseudo) begin
       // The decision consumed the restarted bit, and the job will be decided again.
       ctx.point[PT_RESTART_BIT] <= job_restarted;
@@ -569,7 +589,8 @@ module ndp_scan_engine
   );
 
   // RETRANSMISSION CHECK
-  assign retrans_active = !head_pseudo && !head_blocked && (head.job.kind == SK_RETRANS);
+  assign retrans_active = !head_pseudo && !head_blocked && !cfg_scan_halted &&
+                          (head.job.kind == SK_RETRANS);
 
   ndp_scan_verify u_verify (
       .clk            (clk),
@@ -652,6 +673,14 @@ module ndp_scan_engine
       JM_BLOCK_FORWARD: begin
         verdict.block_point = ctx.point;
         verdict.restarted   = 1'b0;
+      end
+      JM_NO_IMAGE: begin
+        verdict.verdict     = VD_DROP;
+        verdict.reason      = RSN_NO_IMAGE;
+        verdict.action      = RA_RESET;
+        verdict.block_point = head.job.seq;
+        verdict.restarted   = 1'b0;
+        verdict.halted      = 1'b1;
       end
       JM_EMPTY: begin
       end
