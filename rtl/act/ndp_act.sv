@@ -64,7 +64,8 @@ module ndp_act
     logic                     tracked;        // verdict of a tracked job
     logic                     pinned;
     logic                     fresh;
-    logic                     reset_rule;     // matched with a reset action
+    logic                     reset_rule;     // matched with a reset action, or NO_IMAGE
+    logic                     halted;         // NO_IMAGE verdict
     verdict_e                 verdict;
     reason_e                  reason;
     logic [CELL_W-1:0]        handle;
@@ -132,6 +133,7 @@ module ndp_act
   logic                           commit_hdr;
   logic                           commit_fire;
   logic                           commit_alert;
+  logic                           halt_alert;
   logic                           flow_reset;
   logic                           send_reset;
   fate_e                          fate;
@@ -182,10 +184,10 @@ module ndp_act
   logic       [   DROP_CNT_W-1:0] drop_count;
 
   // CLASS POLICY
-  // Closed, cap, out-of-order, rule, blocked and reset-flow frames are always
-  // dropped, whatever their host bit says.
+  // Closed, cap, out-of-order, rule, blocked, reset-flow and no-image frames
+  // are always dropped, whatever their host bit says.
   function automatic logic to_host(input logic [REASONS-1:0] class_host, input reason_e reason);
-    if (reason >= RSN_CLOSED && reason <= RSN_RESET_FLOW) begin
+    if (reason >= RSN_CLOSED && reason <= RSN_NO_IMAGE) begin
       return 1'b0;
     end
     if (int'(reason) >= REASONS) begin
@@ -208,7 +210,10 @@ module ndp_act
     // Only the new connection's own SYN clears the reset bit; the reverse
     // direction's first job may still have older packets queued ahead of it.
     verdict_item.fresh = verdict_in.job.fresh && verdict_in.job.flags[TCP_SYN];
-    verdict_item.reset_rule = verdict_in.matched && (verdict_in.action == RA_RESET);
+    // A verdict decided without an image resets the flow as a reset rule does.
+    verdict_item.reset_rule = (verdict_in.matched && (verdict_in.action == RA_RESET)) ||
+                              verdict_in.halted;
+    verdict_item.halted = verdict_in.halted;
     verdict_item.verdict = verdict_in.verdict;
     verdict_item.reason = verdict_in.reason;
     verdict_item.handle = verdict_in.job.handle;
@@ -378,8 +383,10 @@ module ndp_act
   end
 
   assign commit_hdr = commit.from_verdict && ((commit.n_match != '0) || commit.reset_rule);
-  assign commit_alert = (commit.n_match != '0) || commit.restart_alert;
-  assign alert_records = commit.n_match + 3'(commit.restart_alert);
+  // A frame of a flow already reset takes RESET_FLOW and raises no halt alert.
+  assign halt_alert = commit.halted && !flow_reset;
+  assign commit_alert = (commit.n_match != '0) || commit.restart_alert || halt_alert;
+  assign alert_records = commit.n_match + 3'(commit.restart_alert) + 3'(halt_alert);
   assign seg_update = commit.tracked && (fate == FATE_FORWARD);
 
   // COMMIT STAGE
@@ -630,6 +637,8 @@ module ndp_act
       .job_valid     (commit_fire && commit_alert && alert_job_ready),
       .job_ready     (alert_job_ready),
       .job_restart   (commit.restart_alert),
+      .job_halt      (halt_alert),
+      .job_tracked   (commit.tracked),
       .job_n_match   (commit.n_match),
       .job_overflow  (commit.overflow),
       .job_match     (commit.match),

@@ -11,6 +11,8 @@ module ndp_act_alert
     input  logic                             job_valid,
     output logic                             job_ready,
     input  logic                             job_restart,
+    input  logic                             job_halt,
+    input  logic                             job_tracked,
     input  logic           [            2:0] job_n_match,
     input  logic                             job_overflow,
     input  match_t         [MAX_MATCHES-1:0] job_match,
@@ -35,9 +37,13 @@ module ndp_act_alert
   localparam logic [LOST_W:0] LOST_MAX = {1'b0, {LOST_W{1'b1}}};
   localparam logic [3:0] TYPE_MATCH = 4'd1;
   localparam logic [3:0] TYPE_RESTART = 4'd2;
+  localparam logic [3:0] TYPE_HALT = 4'd3;
+  localparam logic [31:0] UNTRACKED_FLOW = 32'hFFFF_FFFF;
 
   typedef struct packed {
     logic                     restart;
+    logic                     halt;
+    logic                     tracked;
     logic [2:0]               n_match;
     logic                     overflow;
     match_t [MAX_MATCHES-1:0] match;
@@ -81,6 +87,8 @@ module ndp_act_alert
   always_comb begin
     job_in            = '0;
     job_in.restart    = job_restart;
+    job_in.halt       = job_halt;
+    job_in.tracked    = job_tracked;
     job_in.n_match    = job_n_match;
     job_in.overflow   = job_overflow;
     job_in.match      = job_match;
@@ -113,10 +121,10 @@ module ndp_act_alert
   /* verilator lint_on PINCONNECTEMPTY */
 
   // RECORD SEQUENCE
-  // Slot 0 is the restart record and slots 1 to 4 the match records. A job
-  // without a restart starts at slot 1 in its first cycle, so no cycle is
+  // Slot 0 is the restart or halt record and slots 1 to 4 the match records.
+  // A job without either starts at slot 1 in its first cycle, so no cycle is
   // spent on an absent record.
-  assign slot = (slot_q == SLOT_RESTART && !head.restart) ? 3'd1 : slot_q;
+  assign slot = (slot_q == SLOT_RESTART && !head.restart && !head.halt) ? 3'd1 : slot_q;
   assign match_index = 2'(slot - 3'd1);
   assign cur_match = head.match[match_index];
   assign record_beats = (slot == SLOT_RESTART) ? 3'd1 : (head.is_v6 ? 3'd4 : 3'd3);
@@ -153,11 +161,11 @@ module ndp_act_alert
   always_comb begin
     beat_data = '0;
     if (slot == SLOT_RESTART) begin
-      beat_data[3:0]    = TYPE_RESTART;
+      beat_data[3:0]    = head.halt ? TYPE_HALT : TYPE_RESTART;
       beat_data[5]      = head.dir;
       beat_data[8:6]    = head.port;
       beat_data[23:16]  = head.gen;
-      beat_data[63:32]  = 32'(head.flow_id);
+      beat_data[63:32]  = head.tracked ? 32'(head.flow_id) : UNTRACKED_FLOW;
       beat_data[127:64] = head.time_stamp;
     end else begin
       case (beat)
