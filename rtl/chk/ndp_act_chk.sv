@@ -41,9 +41,13 @@ module ndp_act_chk
     input logic [       1:0] hdr_req_beat,
 
     input logic              commit_fire,
+    input logic              commit_valid,
     input logic              send_reset,
     input logic              commit_rst_sent,
     input logic              commit_hdr,
+    input logic              commit_halted,
+    input logic              halt_alert,
+    input logic [       2:0] alert_records,
     input logic              hdr_rec_valid,
     input logic              drop_evt,
     input logic              host_evt,
@@ -169,6 +173,11 @@ module ndp_act_chk
   a_header_before_commit :
   assert property (@(posedge clk) disable iff (!rst_n) commit_fire && commit_hdr |-> hdr_rec_valid);
 
+  // A NO_IMAGE verdict raises its halt alert and nothing else.
+  a_halt_alone :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    commit_valid && commit_halted |-> alert_records == 3'(halt_alert));
+
   // EVENTS
   a_frame_event_once :
   assert property (@(posedge clk) disable iff (!rst_n) !(drop_evt && host_evt));
@@ -253,9 +262,13 @@ bind ndp_act ndp_act_chk u_act_chk (
     .hdr_req_cell    (hdr_rd.req_cell),
     .hdr_req_beat    (hdr_rd.req_beat),
     .commit_fire     (commit_fire),
+    .commit_valid    (commit_valid),
     .send_reset      (send_reset),
     .commit_rst_sent (commit_rst_sent),
     .commit_hdr      (commit_hdr),
+    .commit_halted   (commit.halted),
+    .halt_alert      (halt_alert),
+    .alert_records   (alert_records),
     .hdr_rec_valid   (hdr_rec_valid),
     .drop_evt        (drop_evt),
     .host_evt        (host_evt),

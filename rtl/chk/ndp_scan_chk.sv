@@ -70,6 +70,8 @@ module ndp_scan_chk
   assert property ($onehot0(out_ready));
   a_verdict_n_match :
   assert property (verdict_valid |-> verdict_data.n_match <= MATCH_SLOTS);
+  a_verdict_halted :
+  assert property (verdict_valid && verdict_data.halted |-> verdict_data.reason == RSN_NO_IMAGE);
   a_verdict_overflow :
   assert property (verdict_valid && verdict_data.overflow |-> verdict_data.n_match == MATCH_SLOTS);
 

@@ -47,6 +47,7 @@ module ndp_scan_engine_chk
     // PAUSE
     input logic pause,
     input logic halted,
+    input logic scan_halted,
     input logic accept_re,
     input logic mlist_re,
     input logic abandon,
@@ -119,6 +120,9 @@ module ndp_scan_engine_chk
   assert property (pause && halted |-> !row_re && !accept_re && !mlist_re);
   a_halted_stays :
   assert property (pause && halted |=> halted || !pause);
+  // Without an image no table is read at all.
+  a_scan_halted_no_read :
+  assert property (scan_halted |-> !row_re && !accept_re && !mlist_re);
   a_abandon_no_step :
   assert property (abandon |-> !step);
   a_abandon_keeps_head :
@@ -146,6 +150,20 @@ module ndp_scan_engine_chk
 
   c_retrans_pass :
   cover property (retrans_mode && retrans_pass);
+
+  // BLOCKED AND NO_IMAGE
+  a_blocked_carries :
+  assert property (out_valid && (out_verdict.reason == RSN_BLOCKED) |->
+                   (out_verdict.job.pay_len != '0) || out_verdict.job.flags[TCP_FIN]);
+  a_halted_reason :
+  assert property (out_valid && out_verdict.halted |->
+                   (out_verdict.reason == RSN_NO_IMAGE) && (out_verdict.verdict == VD_DROP) &&
+                   (out_verdict.action == RA_RESET) && !out_verdict.restarted &&
+                   (out_verdict.n_match == '0) && (out_verdict.job.pay_len != '0));
+  a_no_image_halted :
+  assert property (out_valid && (out_verdict.reason == RSN_NO_IMAGE) |-> out_verdict.halted);
+  c_no_image :
+  cover property (out_valid && out_verdict.halted);
 
   // VERDICT SLOT
   a_out_hold :
@@ -189,6 +207,7 @@ bind ndp_scan_engine ndp_scan_engine_chk #(
     .sel_load      (sel_load),
     .pause         (pause),
     .halted        (halted),
+    .scan_halted   (cfg_scan_halted),
     .accept_re     (accept_re),
     .mlist_re      (mlist_re),
     .abandon       (ctl == CT_ABANDON),
