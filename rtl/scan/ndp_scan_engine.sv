@@ -449,8 +449,8 @@ module ndp_scan_engine
     end
   end
 
-  // Without an image the direction is left as a reset rule at the first
-  // payload byte would leave it.
+  // A NO_IMAGE job blocks its direction at the first payload byte, as a reset
+  // rule matched there would.
   always_comb begin
     ctx_no_image         = ctx;
     ctx_no_image.blocked = 1'b1;
