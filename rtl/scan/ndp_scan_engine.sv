@@ -476,11 +476,9 @@ module ndp_scan_engine
           end
         end
       end
-    end else if (ctx_commit && (job_mode == JM_SCAN) && !head_pseudo &&
-                 (head.job.kind == SK_INORDER)) begin
-      ctx <= ctx_scanned;
-    end else if (ctx_commit && (job_mode == JM_NO_IMAGE) && !head_pseudo) begin
-      ctx <= ctx_no_image;
+    end else if (ctx_commit && !head_pseudo && ((job_mode == JM_NO_IMAGE) ||
+                 ((job_mode == JM_SCAN) && (head.job.kind == SK_INORDER)))) begin
+      ctx <= (job_mode == JM_NO_IMAGE) ? ctx_no_image : ctx_scanned;
     end else if (abandon_done && (job_mode == JM_SCAN) && !head_pseudo) begin
       // The decision consumed the restarted bit, and the job will be decided again.
       ctx.point[PT_RESTART_BIT] <= job_restarted;
