@@ -12,6 +12,8 @@ from model.ndp import crc32c
 from unit_bench import Cycles, Sink, seeded, start, watchdog
 
 RULES = pathlib.Path(__file__).resolve().parents[2] / "tests" / "cases" / "rules_basic.txt"
+RSN_NO_IMAGE = 23
+RA_RESET = 3
 STRENGTH = {3: 4, 2: 3, 1: 2, 0: 1}
 
 
@@ -376,6 +378,7 @@ class ArrayBench(ScanBench):
         self.restart_events = 0
         self.expected_restarts = 0
         self.checked = 0
+        self.halted_verdicts = 0
         self.direction_order = {}
 
     async def start(self):
@@ -410,6 +413,13 @@ class ArrayBench(ScanBench):
                 f"held by engines {holders}, releases {self.release_log}")
         order.popleft()
         self.check(verdict, job, result)
+        assert verdict["halted"] == int(result["reason"] == RSN_NO_IMAGE), \
+            f"verdict seq {job['seq']:#x}: halted {verdict['halted']}"
+        if verdict["halted"]:
+            self.halted_verdicts += 1
+            assert verdict["action"] == RA_RESET and verdict["restarted"] == 0 and \
+                verdict["n_match"] == 0 and verdict["block_point"] == job["seq"], \
+                f"verdict seq {job['seq']:#x}: NO_IMAGE fields {verdict}"
         if "blocked_point" in result:
             assert verdict["block_point"] == result["blocked_point"], \
                 f"verdict seq {job['seq']:#x}: blocked direction's block point"
@@ -421,12 +431,18 @@ class ArrayBench(ScanBench):
     # EXPECTED RESULT OF ANY JOB KIND
     def expect_any(self, ctx, job, payload):
         kind = job["kind"]
+        no_image = dict(verdict=T.VD_DROP, reason=RSN_NO_IMAGE)
+        if job["pseudo"] and self.cfg.get("scan_halted") and payload:
+            return ctx, no_image
         if job["pseudo"]:
             scan = dict(point=make_point(self.cfg["start_state"], self.cfg["generation"], 1))
             _, result = self.expect(SCAN_DIR.pack(scan), dict(job, rec_write=0), payload)
             result["restarted"] = 1
             return ctx, result
         scan = SCAN_DIR.unpack(ctx)
+        if self.cfg.get("scan_halted") and payload and not scan["blocked"]:
+            scan.update(blocked=1, point=job["seq"], rec=[dict(r, cur_gen=0) for r in scan["rec"]])
+            return SCAN_DIR.pack(scan), no_image
         if kind == T.SK_RETRANS and not scan["blocked"]:
             return ctx, dict(verdict=T.VD_CLASS, reason=T.RSN_OVERLAP)
         if scan["blocked"]:
@@ -528,15 +544,23 @@ def random_jobs(rng, count, blocked=False, pseudo=False):
     return jobs
 
 
-async def array_traffic(dut, seed, directions, periods, verdict_ready=0.6):
+async def array_traffic(dut, seed, directions, periods, verdict_ready=0.6, halted=False):
     bench = ArrayBench(dut, seed, verdict_ready)
     bench.seq = {}
     await bench.start()
+    if halted:
+        # a load that failed in its pause: no swap, and the generation stays
+        await bench.pause()
+        bench.cfg["scan_halted"] = 1
+        dut.cfg.value = T.CFG.pack(bench.cfg)
+        dut.tab_pause_req.value = 0
+        await RisingEdge(dut.clk)
     rng = bench.rng
     old_gen = (bench.cfg["generation"] - 1) & 0xFF
     contexts = {}
     for index in range(directions):
-        gen = old_gen if rng.random() < 0.3 else bench.cfg["generation"]
+        # a stale direction's restart is not counted when its first job takes NO_IMAGE
+        gen = old_gen if rng.random() < 0.3 and not halted else bench.cfg["generation"]
         contexts[(index, index % 2)] = SCAN_DIR.pack(dict(point=make_point(
             rng.randrange(bench.dfa.n_states), gen, int(rng.random() < 0.2))))
     free = list(range(T.ENGINES))
@@ -590,3 +614,10 @@ async def engines_random_backpressure(dut):
 @cocotb.test()
 async def engines_slow_verdicts(dut):
     await array_traffic(dut, 12, directions=2 * T.ENGINES, periods=6 * T.ENGINES, verdict_ready=0.1)
+
+
+@cocotb.test()
+async def engines_scan_halted(dut):
+    bench = await array_traffic(dut, 13, directions=2 * T.ENGINES, periods=8 * T.ENGINES,
+                                halted=True)
+    assert bench.halted_verdicts, "no NO_IMAGE verdict"
