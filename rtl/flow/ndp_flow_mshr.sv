@@ -89,6 +89,16 @@ module ndp_flow_mshr
   replay_t                      replay_req;
   logic                         install_valid;
 
+  // GRANTED FIELDS
+  logic        [  BUCKET_W-1:0] walk_bucket;
+  logic        [    PARK_W-1:0] walk_head;
+  logic                         walk_forced;
+  logic                         walk_fresh;
+  logic                         walk_pinned;
+  logic        [$bits(lk_status_e)-1:0] walk_status;
+  logic        [$bits(reason_e)-1:0] walk_reason;
+  install_t                     inst_fields;
+
   // PARK STORE AND OVERFLOW LIST
   logic        [    PARK_W-1:0] walk_next;
   logic                         ovf_busy;
@@ -100,19 +110,27 @@ module ndp_flow_mshr
 
   // ARBITERS
   logic        [     MSHRS-1:0] walk_req;
+  logic        [     MSHRS-1:0] walk_mask;
+  logic        [     MSHRS-1:0] walk_after;
   logic        [     MSHRS-1:0] walk_gnt;
   logic        [    MSHR_W-1:0] walk_idx;
   logic        [     MSHRS-1:0] inst_req;
+  logic        [     MSHRS-1:0] inst_mask;
+  logic        [     MSHRS-1:0] inst_after;
   logic        [     MSHRS-1:0] inst_gnt;
   logic        [    MSHR_W-1:0] inst_idx;
   logic        [     MSHRS-1:0] res_req;
+  logic        [     MSHRS-1:0] res_mask;
+  logic        [     MSHRS-1:0] res_after;
   logic        [     MSHRS-1:0] res_gnt;
   logic        [    MSHR_W-1:0] res_idx;
   logic                         res_start;
   logic        [     MSHRS-1:0] ar_req;
-  logic        [    MSHR_W-1:0] ar_idx;
+  logic        [     MSHRS-1:0] ar_gnt;
   logic                         ar_load;
   logic        [AXI_ADDR_W-1:0] ar_addr;
+  logic                         ar_is_bucket;
+  logic        [  BUCKET_W+1:0] ar_row;      // bucket and candidate way of the grant
 
   // RESOLVER
   logic                         res2_valid;
@@ -154,13 +172,12 @@ module ndp_flow_mshr
         .wb            (wb),
         .table_error   (table_error),
         .ovf_walk      (ovf_walk),
-        .walk_idx      (walk_idx),
+        .walk_grant    (walk_gnt[m]),
         .walk_next     (walk_next),
-        .inst_idx      (inst_idx),
+        .inst_grant    (inst_gnt[m]),
         .ar_load       (ar_load),
-        .ar_idx        (ar_idx),
-        .res_start     (res_start),
-        .res_idx       (res_idx),
+        .ar_grant      (ar_gnt[m]),
+        .res_grant     (res_gnt[m]),
         .done_valid    (done_valid),
         .done_idx      (done_idx),
         .done_error    (done_error),
@@ -236,54 +253,73 @@ module ndp_flow_mshr
   assign to_tags.replay_req    = replay_req;
   assign to_tags.install_valid = install_valid;
 
-  // REPLAY AND INSTALL ARBITERS
-  ndp_rr_arb #(
-      .N(MSHRS)
-  ) u_walk_arb (
-      .clk    (clk),
-      .rst_n  (rst_n),
-      .req    (walk_req),
-      .advance(from_tags.replay_grant && !ovf_walk),
-      .grant  (walk_gnt)
-  );
+  // ARBITERS
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      walk_mask <= '1;
+      inst_mask <= '1;
+      res_mask  <= '1;
+    end else begin
+      if (from_tags.replay_grant && !ovf_walk && |walk_req) begin
+        walk_mask <= walk_after;
+      end
+      if (from_tags.install_grant && |inst_req) begin
+        inst_mask <= inst_after;
+      end
+      if (res_start) begin
+        res_mask <= res_after;
+      end
+    end
+  end
 
-  ndp_rr_arb #(
-      .N(MSHRS)
-  ) u_inst_arb (
-      .clk    (clk),
-      .rst_n  (rst_n),
-      .req    (inst_req),
-      .advance(from_tags.install_grant),
-      .grant  (inst_gnt)
-  );
-
-  ndp_rr_arb #(
-      .N(MSHRS)
-  ) u_res_arb (
-      .clk    (clk),
-      .rst_n  (rst_n),
-      .req    (res_req),
-      .advance(res_start),
-      .grant  (res_gnt)
-  );
-
+  assign {walk_after, walk_gnt} = rr_pick(walk_req, walk_mask);
+  assign {inst_after, inst_gnt} = rr_pick(inst_req, inst_mask);
+  assign {res_after, res_gnt}   = rr_pick(res_req, res_mask);
   assign walk_idx  = MSHR_W'(onehot_index(64'(walk_gnt)));
   assign inst_idx  = MSHR_W'(onehot_index(64'(inst_gnt)));
   assign res_idx   = MSHR_W'(onehot_index(64'(res_gnt)));
   assign res_start = |res_req;
+
+  // GRANTED FIELDS
+  // The granted MSHR's fields are selected by the one-hot grants, which come
+  // a few gates ahead of their encoded index.
+  always_comb begin
+    walk_bucket = '0;
+    walk_head   = '0;
+    walk_forced = 1'b0;
+    walk_fresh  = 1'b0;
+    walk_pinned = 1'b0;
+    walk_status = '0;
+    walk_reason = '0;
+    inst_fields = '0;
+    for (int m = 0; m < MSHRS; m++) begin
+      if (walk_gnt[m]) begin
+        walk_bucket |= bucket_q[m];
+        walk_head   |= head_q[m];
+        walk_forced |= forced_q[m];
+        walk_fresh  |= fresh_q[m];
+        walk_pinned |= pinned_q[m];
+        walk_status |= fstatus_q[m];
+        walk_reason |= freason_q[m];
+      end
+      if (inst_gnt[m]) begin
+        inst_fields |= install_q[m];
+      end
+    end
+  end
 
   // The overflow list replays alone: no MSHR walks or installs meanwhile.
   always_comb begin
     replay_valid      = |walk_req;
     replay_req        = '0;
     replay_req.mshr   = walk_idx;
-    replay_req.bucket = bucket_q[walk_idx];
-    replay_req.slot   = head_q[walk_idx];
-    replay_req.forced = forced_q[walk_idx];
-    replay_req.fresh  = fresh_q[walk_idx];
-    replay_req.pinned = pinned_q[walk_idx];
-    replay_req.status = fstatus_q[walk_idx];
-    replay_req.reason = freason_q[walk_idx];
+    replay_req.bucket = walk_bucket;
+    replay_req.slot   = walk_head;
+    replay_req.forced = walk_forced;
+    replay_req.fresh  = walk_fresh;
+    replay_req.pinned = walk_pinned;
+    replay_req.status = lk_status_e'(walk_status);
+    replay_req.reason = reason_e'(walk_reason);
     if (ovf_walk) begin
       replay_valid        = ovf_ready;
       replay_req          = '0;
@@ -294,7 +330,7 @@ module ndp_flow_mshr
   end
 
   assign install_valid = |inst_req && !ovf_walk && !ovf_want;
-  assign to_tags.install_req = install_q[inst_idx];
+  assign to_tags.install_req = inst_fields;
 
   // PARKED DESCRIPTORS
   ndp_flow_park u_park (
@@ -305,7 +341,7 @@ module ndp_flow_mshr
       .walk_join_tail  (tail_q[from_tags.park_mshr]),
       .walk_repark     (next_count_q[from_tags.replay_mshr] != '0),
       .walk_repark_tail(next_tail_q[from_tags.replay_mshr]),
-      .walk_head       (head_q[walk_idx]),
+      .walk_head       (walk_head),
       .walk_next       (walk_next),
       .mshr_free       (mshr_free_valid),
       .mshr_busy       (|mshr_walk || |mshr_installing),
@@ -356,6 +392,7 @@ module ndp_flow_mshr
       .now        (now),
       .timeouts   (timeouts),
       .start      (res_start),
+      .start_grant(res_gnt),
       .start_idx  (res_idx),
       .copy_we    (copy_we),
       .copy_beat  (copy_beat),
@@ -381,16 +418,27 @@ module ndp_flow_mshr
 
   // DRAM READS
   // The address is formed ahead of the read channel's register.
-  assign ar_addr = ar_bucket[ar_idx] ?
-                   cfg.bucket_base + (AXI_ADDR_W'(bucket_q[ar_idx]) << 7) :
-                   cfg.record_base + (AXI_ADDR_W'({bucket_q[ar_idx], cand_q[ar_idx]}) << 7);
+  always_comb begin
+    ar_is_bucket = 1'b0;
+    ar_row       = '0;
+    for (int m = 0; m < MSHRS; m++) begin
+      if (ar_gnt[m]) begin
+        ar_is_bucket |= ar_bucket[m];
+        ar_row       |= {bucket_q[m], cand_q[m]};
+      end
+    end
+  end
+
+  assign ar_addr = ar_is_bucket ?
+                   cfg.bucket_base + (AXI_ADDR_W'(ar_row[BUCKET_W+1:2]) << 7) :
+                   cfg.record_base + (AXI_ADDR_W'(ar_row) << 7);
 
   ndp_flow_read u_read (
       .clk           (clk),
       .rst_n         (rst_n),
       .ar_req        (ar_req),
       .ar_load       (ar_load),
-      .ar_idx        (ar_idx),
+      .ar_grant      (ar_gnt),
       .ar_addr       (ar_addr),
       .reading_bucket(mshr_reading),
       .reading_record(mshr_record),

@@ -20,13 +20,12 @@ module ndp_flow_mshr_entry
 
     // GRANTS
     input logic              ovf_walk,
-    input logic [MSHR_W-1:0] walk_idx,
+    input logic              walk_grant,
     input logic [PARK_W-1:0] walk_next,
-    input logic [MSHR_W-1:0] inst_idx,
+    input logic              inst_grant,
     input logic              ar_load,
-    input logic [MSHR_W-1:0] ar_idx,
-    input logic              res_start,
-    input logic [MSHR_W-1:0] res_idx,
+    input logic              ar_grant,
+    input logic              res_grant,
 
     // READ RESPONSE
     input logic              done_valid,
@@ -199,17 +198,35 @@ module ndp_flow_mshr_entry
       logic                      popped;
       logic                      returned;
       logic                      fail;
+      logic                      taken;
+      logic                      parked;
+      logic                      left_zero;
+      logic                      fly_zero;
       fail = 1'b0;
       st = state_q;
       cnt = count_q;
       ncnt = next_count_q;
       fly = inflight_q;
-      popped = from_tags.replay_grant && !ovf_walk && walk_idx == ME;
+      popped = from_tags.replay_grant && !ovf_walk && walk_grant;
       returned = from_tags.replay_done && !from_tags.replay_ovf && from_tags.replay_mshr == ME;
+      taken = from_tags.alloc_en && from_tags.park_mshr == ME;
+      parked = from_tags.park_en && !from_tags.park_ovf && from_tags.park_mshr == ME;
+
+      // The end of a walk is told from flags of the registered counts,
+      // because the park index and the replay grant come late in the cycle.
+      if (parked) begin
+        left_zero = popped ? count_q == '0 : count_q == '1;
+      end else begin
+        left_zero = popped ? count_q == COUNT_W'(1) : count_q == '0;
+      end
+      if (popped) begin
+        fly_zero = returned ? inflight_q == 2'd0 : inflight_q == 2'd3;
+      end else begin
+        fly_zero = returned ? inflight_q == 2'd1 : inflight_q == 2'd0;
+      end
 
       // allocation and parking
-      if (from_tags.alloc_en && from_tags.park_mshr == ME) begin
-        st = M_WAIT_WB;
+      if (taken) begin
         bucket_q <= from_tags.alloc_bucket;
         cached_q <= from_tags.alloc_cached;
         tried_q  <= '0;
@@ -227,7 +244,6 @@ module ndp_flow_mshr_entry
         // The record of a flow still in the write-back buffer is taken
         // from there. The bucket is read for the next resolution only.
         if (from_tags.alloc_merge && !table_error) begin
-          st = M_INSTALL;
           stale_q <= 1'b1;
           install_q.mshr <= ME;
           install_q.bucket <= from_tags.alloc_bucket;
@@ -239,7 +255,7 @@ module ndp_flow_mshr_entry
           install_q.sweep <= 1'b0;
         end
       end
-      if (from_tags.park_en && !from_tags.park_ovf && from_tags.park_mshr == ME) begin
+      if (parked) begin
         if (cnt == '0) begin
           head_q <= from_tags.park_slot;
         end
@@ -248,7 +264,8 @@ module ndp_flow_mshr_entry
       end
 
       // evictions of this bucket's ways
-      if (from_tags.evict_en && st != M_IDLE && from_tags.evict_bucket == bucket_q) begin
+      if (from_tags.evict_en && (taken || state_q != M_IDLE) &&
+          from_tags.evict_bucket == bucket_q) begin
         cached_q[from_tags.evict_dway] <= 1'b0;
         if (from_tags.evict_dirty) begin
           stale_q <= 1'b1;
@@ -264,7 +281,7 @@ module ndp_flow_mshr_entry
           end
         end
         M_AR_BUCKET: begin
-          if (ar_load && ar_idx == ME) begin
+          if (ar_load && ar_grant) begin
             st = M_R_BUCKET;
             stale_q <= evict_stale;
           end
@@ -284,7 +301,7 @@ module ndp_flow_mshr_entry
         M_RESOLVE: begin
           if (table_error) begin
             fail = 1'b1;
-          end else if (res_start && res_idx == ME) begin
+          end else if (res_grant) begin
             st = M_RESOLVING;
           end
         end
@@ -332,7 +349,7 @@ module ndp_flow_mshr_entry
           end
         end
         M_AR_RECORD: begin
-          if (ar_load && ar_idx == ME) begin
+          if (ar_load && ar_grant) begin
             st = M_R_RECORD;
           end
         end
@@ -351,7 +368,7 @@ module ndp_flow_mshr_entry
           end
         end
         M_INSTALL: begin
-          if (from_tags.install_grant && inst_idx == ME) begin
+          if (from_tags.install_grant && inst_grant) begin
             st = M_INSTALLING;
           end
         end
@@ -387,7 +404,7 @@ module ndp_flow_mshr_entry
           if (sweep_left_q == '0) begin
             sweep_q <= 1'b0;
             stale_q <= 1'b1;
-            st = (cnt == '0) ? M_IDLE : M_WALK;
+            st = (parked ? count_q == '1 : count_q == '0) ? M_IDLE : M_WALK;
           end else if (sweep_cached_q[sweep_next] && !cached_q[sweep_next]) begin
             sweep_left_q[sweep_next] <= 1'b0;
           end else begin
@@ -418,7 +435,7 @@ module ndp_flow_mshr_entry
             ncnt = ncnt + COUNT_W'(1);
           end
           // walk done: the reparked list is the next resolution
-          if (cnt == '0 && fly == '0) begin
+          if (left_zero && fly_zero) begin
             tried_q <= '0;
             if (ncnt == '0) begin
               st = M_IDLE;
@@ -436,6 +453,19 @@ module ndp_flow_mshr_entry
         default: begin
         end
       endcase
+
+      // Only a free MSHR is taken, so the case above covers busy ones alone
+      // and the state of a taken one is chosen here, last.
+      if (taken) begin
+        fail = table_error;
+        if (from_tags.alloc_merge && !table_error) begin
+          st = (from_tags.install_grant && inst_grant) ? M_INSTALLING : M_INSTALL;
+        end else if (!table_error && !wb_hit) begin
+          st = M_AR_BUCKET;
+        end else begin
+          st = M_WAIT_WB;
+        end
+      end
 
       // A table error sends every packet of the list out with the
       // table-full outcome, so nothing is read from DRAM until a clear.

@@ -272,4 +272,26 @@ package ndp_flow_pkg;
     return way;
   endfunction
 
+  // ROUND-ROBIN PICK OVER THE MSHRS
+  // The lowest request at or above the pointer wins, else the lowest of all.
+  // The scan is a prefix OR over the masked requests followed by all of
+  // them, because the increment of the usual form ripples through all 32
+  // requests of the large build. The pointer after the grant (the requesters
+  // above it) is read off the same scan. Returns the pointer, then the grant.
+  function automatic logic [2*MSHRS-1:0] rr_pick(input logic [MSHRS-1:0] req,
+                                                input logic [MSHRS-1:0] mask);
+    logic [2*MSHRS-1:0] both;
+    logic [2*MSHRS-1:0] below;
+    logic [2*MSHRS-1:0] first;
+    logic [  MSHRS-1:0] after;
+    both  = {req, req & mask};
+    below = both << 1;
+    for (int step = 1; step < 2 * MSHRS; step = step * 2) begin
+      below = below | (below << step);
+    end
+    first = both & ~below;
+    after = below[MSHRS] ? below[MSHRS-1:0] : below[2*MSHRS-1:MSHRS];
+    return {after, first[MSHRS-1:0] | first[2*MSHRS-1:MSHRS]};
+  endfunction
+
 endpackage

@@ -9,8 +9,8 @@ module ndp_flow_read
     // READ REQUESTS
     input  logic [     MSHRS-1:0] ar_req,
     output logic                  ar_load,
-    output logic [    MSHR_W-1:0] ar_idx,
-    input  logic [AXI_ADDR_W-1:0] ar_addr,  // of the MSHR at ar_idx
+    output logic [     MSHRS-1:0] ar_grant,
+    input  logic [AXI_ADDR_W-1:0] ar_addr,  // of the granted MSHR
 
     // MSHRS WAITING FOR DATA
     input logic [     MSHRS-1:0] reading_bucket,
@@ -53,7 +53,9 @@ module ndp_flow_read
 
   localparam int REST_LSB = $bits(scan_ctx_t) + $bits(tcp_ctx_t);
 
-  logic [     MSHRS-1:0] ar_gnt;
+  logic [     MSHRS-1:0] ar_mask;
+  logic [    MSHR_W-1:0] ar_idx;
+  logic [     MSHRS-1:0] ar_after;
   logic                  resp_valid_q;
   logic [    MSHR_W-1:0] resp_idx_q;
   logic                  resp_last_q;
@@ -62,20 +64,21 @@ module ndp_flow_read
   logic                  resp_record;
   logic                  resp_burst_error;
   logic                  resp_rest_match;
-  logic                  rerr_q           [MSHRS];
+  logic [REST_KEY_W-1:0] resp_rest;
+  logic [     MSHRS-1:0] resp_sel_q;     // one-hot copy of the index
+  logic [     MSHRS-1:0] rerr_q;
 
   // READ ADDRESS
-  ndp_rr_arb #(
-      .N(MSHRS)
-  ) u_ar_arb (
-      .clk    (clk),
-      .rst_n  (rst_n),
-      .req    (ar_req),
-      .advance(ar_load),
-      .grant  (ar_gnt)
-  );
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      ar_mask <= '1;
+    end else if (ar_load) begin
+      ar_mask <= ar_after;
+    end
+  end
 
-  assign ar_idx  = MSHR_W'(onehot_index(64'(ar_gnt)));
+  assign {ar_after, ar_grant} = rr_pick(ar_req, ar_mask);
+  assign ar_idx   = MSHR_W'(onehot_index(64'(ar_grant)));
   assign ar_load = |ar_req && (!arvalid || arready);
 
   always_ff @(posedge clk) begin
@@ -106,7 +109,9 @@ module ndp_flow_read
 
   // The response is registered, then decoded against the state of the
   // registered MSHR index, and only the decoded last beat updates the MSHR.
-  // Bursts are two beats, so rlast tells the beat.
+  // Bursts are two beats, so rlast tells the beat. The enables and the key
+  // select take a one-hot copy of the index, because the index itself fans
+  // out to every RAM address.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       resp_valid_q <= 1'b0;
@@ -119,6 +124,7 @@ module ndp_flow_read
 
   always_ff @(posedge clk) begin
     resp_idx_q   <= rid[MSHR_W-1:0];
+    resp_sel_q   <= MSHRS'(1) << rid[MSHR_W-1:0];
     resp_last_q  <= rlast;
     resp_error_q <= rerror;
     resp_data_q  <= rdata;
@@ -126,18 +132,25 @@ module ndp_flow_read
     done_error   <= resp_burst_error;
     done_match   <= resp_rest_match;
     if (resp_valid_q && !resp_last_q) begin
-      rerr_q[resp_idx_q] <= resp_error_q;
+      rerr_q <= (rerr_q & ~resp_sel_q) | (resp_sel_q & {MSHRS{resp_error_q}});
     end
   end
 
-  assign copy_we          = resp_valid_q && reading_bucket[resp_idx_q];
+  assign copy_we          = resp_valid_q && |(reading_bucket & resp_sel_q);
   assign copy_beat        = resp_last_q;
   assign copy_idx         = resp_idx_q;
   assign copy_wdata       = resp_data_q;
-  assign resp_record      = resp_valid_q && reading_record[resp_idx_q];
-  assign resp_burst_error = resp_error_q || rerr_q[resp_idx_q];
-  assign resp_rest_match  = resp_data_q[REST_LSB-DATA_W+:REST_KEY_W] == key_rest[resp_idx_q];
+  assign resp_record      = resp_valid_q && |(reading_record & resp_sel_q);
+  assign resp_burst_error = resp_error_q || |(rerr_q & resp_sel_q);
+  assign resp_rest_match  = resp_data_q[REST_LSB-DATA_W+:REST_KEY_W] == resp_rest;
   assign read_error       = done_valid && done_error;
+
+  always_comb begin
+    resp_rest = '0;
+    for (int m = 0; m < MSHRS; m++) begin
+      resp_rest |= key_rest[m] & {REST_KEY_W{resp_sel_q[m]}};
+    end
+  end
 
   always_ff @(posedge clk) begin
     rready <= rst_n;

@@ -11,6 +11,7 @@ module ndp_flow_resolve
 
     // ONE RESOLUTION A CYCLE
     input logic              start,
+    input logic [ MSHRS-1:0] start_grant,  // one-hot form of the index
     input logic [MSHR_W-1:0] start_idx,
 
     // BUCKET COPIES AND KEYS
@@ -41,6 +42,7 @@ module ndp_flow_resolve
 );
 
   logic                        compare_valid;
+  logic        [    MSHRS-1:0] compare_sel;
   logic        [   MSHR_W-1:0] compare_idx;
   logic        [   DATA_W-1:0] copy0_rdata;
   logic        [   DATA_W-1:0] copy1_rdata;
@@ -121,8 +123,11 @@ module ndp_flow_resolve
     end
   end
 
+  // The grant is registered one-hot and encoded after the register.
+  assign compare_idx = MSHR_W'(onehot_index(64'(compare_sel)));
+
   always_ff @(posedge clk) begin
-    compare_idx <= start_idx;
+    compare_sel <= start_grant;
     done_idx    <= compare_idx;
     done_tag    <= compare_tag;
     done_match  <= compare_match;
