@@ -113,6 +113,14 @@ module ndp_flow_wb
   logic                            slot_b;
   logic          [       WB_W-1:0] b_slot;
   logic                            aw_fire;
+  logic                            aw_load;
+  logic          [   WB_SLOTS-1:0] send_first;
+  logic          [   WB_SLOTS-1:0] aw_slot;
+  logic          [   BUCKET_W+1:0] aw_row;      // bucket and data way
+  logic                            aw_tag;
+  logic          [AXI_ADDR_W-1:0] aw_base;
+  logic          [AXI_ADDR_W-1:0] aw_offset;
+  logic          [AXI_ADDR_W-1:0] awaddr_q;
   logic          [   WB_SLOTS-1:0] hold_q;
   logic                            free_valid;
   logic          [       WB_W-1:0] free_slot;
@@ -308,12 +316,48 @@ module ndp_flow_wb
     end
   end
 
+  // WRITE ADDRESS
+  // The address is held in a register, so the arbiter's address slice is fed
+  // from a flop. It is loaded in every idle cycle, with that of the slot to
+  // send or else of the next bucket to clear, and as the record's tag write
+  // follows. The slot's fields are selected by the one-hot send pick.
+  assign aw_load = engine_q == E_IDLE || (engine_q == E_W_RECORD1 && w_fire);
+
+  always_comb begin
+    send_first = send_req & (~send_req + WB_SLOTS'(1));
+    aw_slot    = (engine_q == E_IDLE) ? send_first : WB_SLOTS'(1) << engine_slot_q;
+    aw_row     = '0;
+    aw_tag     = engine_q != E_IDLE;
+    for (int s = 0; s < WB_SLOTS; s++) begin
+      if (aw_slot[s]) begin
+        aw_row |= {slot_bucket_q[s], slot_dway_q[s]};
+        aw_tag |= slot_retire_q[s];
+      end
+    end
+    if (engine_q == E_IDLE && !send_any) begin
+      aw_base   = cfg.bucket_base;
+      aw_offset = AXI_ADDR_W'(clear_index_q) << 7;
+    end else if (aw_tag) begin
+      aw_base   = cfg.bucket_base;
+      aw_offset = AXI_ADDR_W'(aw_row[BUCKET_W+1:1]) << 6;
+    end else begin
+      aw_base   = cfg.record_base;
+      aw_offset = AXI_ADDR_W'(aw_row) << 7;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (aw_load) begin
+      awaddr_q <= aw_base + aw_offset;
+    end
+  end
+
+  assign awaddr = awaddr_q;
+
   // CHANNEL OUTPUTS
   always_comb begin
     awvalid = 1'b0;
     awid = {1'b0, (AXI_ID_W - 1)'(engine_slot_q)};
-    awaddr  = cfg.record_base +
-              (AXI_ADDR_W'({slot_bucket_q[engine_slot_q], slot_dway_q[engine_slot_q]}) << 7);
     awlen = 8'd1;
     wvalid = 1'b0;
     wdata = rec_rdata[DATA_W-1:0];
@@ -334,8 +378,6 @@ module ndp_flow_wb
       E_AW_TAG: begin
         awvalid = 1'b1;
         awlen = 8'd0;
-        awaddr  = cfg.bucket_base + (AXI_ADDR_W'(slot_bucket_q[engine_slot_q]) << 7) +
-                  (AXI_ADDR_W'(slot_dway_q[engine_slot_q][1]) << 6);
       end
       E_W_TAG: begin
         wvalid = 1'b1;
@@ -351,7 +393,6 @@ module ndp_flow_wb
       E_AW_CLEAR: begin
         awvalid = 1'b1;
         awid    = CLEAR_ID;
-        awaddr  = cfg.bucket_base + (AXI_ADDR_W'(clear_index_q) << 7);
       end
       E_W_CLEAR0: begin
         wvalid = 1'b1;
