@@ -365,6 +365,11 @@ module ndp_flow_chk
   a_mshr_free :
   assert property (@(posedge clk) disable iff (!rst_n) alloc_en |-> mshr_free_valid);
 
+  // The MSHR state update decides a taken MSHR apart from the busy states.
+  a_mshr_taken_idle :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   miss_tags.alloc_en |-> !mshr_valid[miss_tags.park_mshr]);
+
   // QUEUES
   a_park_room :
   assert property (@(posedge clk) disable iff (!rst_n) park_en && park_new |-> park_free_valid);
