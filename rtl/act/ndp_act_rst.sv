@@ -75,8 +75,10 @@ module ndp_act_rst
 
   logic     [           31:0]       seq_receiver;
   logic     [           31:0]       seq_sender;
+  logic     [           31:0]       seq_receiver_q;
+  logic     [           31:0]       seq_sender_q;
   logic     [           15:0][15:0] addr_word;
-  logic     [            5:0][17:0] part_q;
+  logic     [            4:0][17:0] part_q;
   logic     [           19:0]       left_q;
   logic     [           19:0]       right_q;
   logic     [           18:0]       ip_q;
@@ -153,14 +155,23 @@ module ndp_act_rst
   assign head_ok = head_valid && ends_present;
 
   // SEQUENCE NUMBERS
-  // Both RSTs carry the same two numbers with their roles swapped.
+  // Both RSTs carry the same two numbers with their roles swapped. They are
+  // registered every cycle, off the read of both queues: the head and its
+  // ends hold still until the last beat, and the first beat is built well
+  // after the first cycle of a new head.
   assign seq_receiver = ends.valid[head.dir] ? ends.seq[head.dir] : head.seq;
   assign seq_sender = ends.valid[!head.dir] ? ends.seq[!head.dir] : head.ack;
+
+  always_ff @(posedge clk) begin
+    seq_receiver_q <= seq_receiver;
+    seq_sender_q   <= seq_sender;
+  end
 
   // CHECKSUM PIPELINE
   // Swapping the addresses, ports and sequence numbers leaves every sum
   // unchanged, so one pair of checksums serves both RSTs. The adders work on
-  // the queue head, which holds still until its last beat is built.
+  // the queue head, which holds still until its last beat is built. The
+  // sequence numbers join at the second stage, from their registers.
   always_comb begin
     addr_word = '0;
     if (head.is_v6) begin
@@ -179,12 +190,12 @@ module ndp_act_rst
       part_q[k] <= 18'(addr_word[4*k]) + 18'(addr_word[4*k+1]) +
                    18'(addr_word[4*k+2]) + 18'(addr_word[4*k+3]);
     end
-    part_q[4] <= 18'(head.ports[31:16]) + 18'(head.ports[15:0]) +
-                 18'(seq_receiver[31:16]) + 18'(seq_receiver[15:0]);
-    part_q[5] <= 18'(seq_sender[31:16]) + 18'(seq_sender[15:0]) + 18'(TCP_CONST_SUM);
+    part_q[4] <= 18'(head.ports[31:16]) + 18'(head.ports[15:0]) + 18'(TCP_CONST_SUM);
 
     left_q <= 20'(part_q[0]) + 20'(part_q[1]) + 20'(part_q[2]);
-    right_q <= 20'(part_q[3]) + 20'(part_q[4]) + 20'(part_q[5]);
+    right_q <= 20'(part_q[3]) + 20'(part_q[4]) +
+               20'(seq_receiver_q[31:16]) + 20'(seq_receiver_q[15:0]) +
+               20'(seq_sender_q[31:16]) + 20'(seq_sender_q[15:0]);
     ip_q <= 19'(part_q[0]) + 19'(IP_CONST_SUM);
 
     total_q <= 21'(left_q) + 21'(right_q);
@@ -237,8 +248,8 @@ module ndp_act_rst
     end
     src_port = head.ports[31:16];
     dst_port = head.ports[15:0];
-    seq      = seq_receiver;
-    ack      = seq_sender;
+    seq      = seq_receiver_q;
+    ack      = seq_sender_q;
     if (frame_index) begin
       {dst_mac, src_mac} = {src_mac, dst_mac};
       {src_ip, dst_ip} = {dst_ip, src_ip};
