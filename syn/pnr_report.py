@@ -91,6 +91,15 @@ def read_run(home):
     if figures["commit"] is None:
         problems.append("no commit recorded for the synthesized RTL")
 
+    if not (logs / "6_report.json").exists():
+        stages = sorted(path.stem for path in logs.glob("*.log"))
+        last = stages[-1] if stages else "none"
+        drc = ""
+        if (logs / "5_2_route.json").exists():
+            route = load_json(logs / "5_2_route.json")
+            drc = f", {metric(route, 'detailedroute__route__drc_errors', '5_2_route.json')} routing DRC violations"
+        raise RunError(f"layout stopped before the final report (last log {last}{drc})")
+
     finish = load_json(logs / "6_report.json")
     figures["cells"] = metric(finish, "finish__design__instance__count__stdcell", "6_report.json")
     figures["macros"] = metric(finish, "finish__design__instance__count__macros", "6_report.json")
