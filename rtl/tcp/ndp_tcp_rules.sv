@@ -321,6 +321,7 @@ module ndp_tcp_rules
     job.ack       = op.seg.ack;
     job.flags     = op.seg.flags;
     job.window    = op.seg.window;
+    job.dir       = d;
     if (op.status == LK_UNTRACKED) begin
       job.entry   = ENTRY_W'(op.flow_id[4:2]);
       job.pseudo  = 1'b1;
@@ -328,7 +329,6 @@ module ndp_tcp_rules
       job.restart = 1'b1;
     end else begin
       job.entry   = op.entry;
-      job.dir     = d;
       job.counted = (seg_class != CL_HOLD);
       job.hold    = (seg_class == CL_HOLD);
       job.closes  = (state_next == FS_CLOSED) && (op.state_before != FS_CLOSED);
