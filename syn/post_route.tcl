@@ -1,7 +1,16 @@
 # Post-route timing of one unit at both corners, with the named paths of each unit.
+# NDP_TIMING_STAGE=5_1_grt times a run that stopped in detailed routing on its
+# global routes instead, into a report of its own.
 source $::env(SCRIPTS_DIR)/load.tcl
-load_design 6_final.odb 6_final.sdc
-read_spef $::env(RESULTS_DIR)/6_final.spef
+if {[info exists ::env(NDP_TIMING_STAGE)] && $::env(NDP_TIMING_STAGE) eq "5_1_grt"} {
+  load_design 5_1_grt.odb 5_1_grt.sdc
+  estimate_parasitics -global_routing
+  set report_name 7_global_route_timing.txt
+} else {
+  load_design 6_final.odb 6_final.sdc
+  read_spef $::env(RESULTS_DIR)/6_final.spef
+  set report_name 7_post_route.txt
+}
 
 # NAMED PATHS
 # Each entry is a label, the start cells and the end cells, as patterns of flat
@@ -35,7 +44,7 @@ set named_paths {
   }
 }
 
-set report [open $::env(REPORTS_DIR)/7_post_route.txt w]
+set report [open $::env(REPORTS_DIR)/$report_name w]
 
 proc emit {line} {
   puts $::report $line
