@@ -46,7 +46,7 @@ endif
 export PLACE_DENSITY_LB_ADDON = 0.10
 
 # TIMING REPAIR
-export HOLD_SLACK_MARGIN = 30
+export HOLD_SLACK_MARGIN = 5
 export SETUP_SLACK_MARGIN = 0
 
 # The reset input is timed from the clock tree on.
