@@ -913,7 +913,7 @@ class Model:
 
     def _untracked(self, seg, bucket):
         scan = ScanDir(state=self.config.start_state, gen=self.config.generation, restarted=True)
-        outcome = self._scan(seg, scan, kind="restart", flow_id=bucket * 4, direction=0,
+        outcome = self._scan(seg, scan, kind="restart", flow_id=bucket * 4, direction=seg.dir,
                              job_seq=(seg.seq + (1 if seg.has(TCP_SYN) else 0)) & MASK32)
         outcome.direction = (seg.key, "untracked")
         return outcome
