@@ -1031,7 +1031,7 @@ class Model:
         outcome.epoch = scan.epoch
 
         if scan.blocked:
-            if seq_lt(scan.point, (job_seq + seg.pay_len + fin) & MASK32):
+            if seg.pay_len or fin:
                 outcome.action, outcome.reason, outcome.port = "drop", RSN_BLOCKED, seg.port
             return outcome
         if kind == "empty" or seg.pay_len == 0:
@@ -1079,7 +1079,7 @@ class Model:
         outcome.epoch = None
         outcome.covered = covered
         if scan.blocked:
-            if seq_lt(scan.point, (job_seq + seg.pay_len + fin) & MASK32):
+            if seg.pay_len or fin:
                 outcome.action, outcome.reason, outcome.port = "drop", RSN_BLOCKED, seg.port
             return outcome
 
