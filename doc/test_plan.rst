@@ -222,6 +222,37 @@ Top-level tests
    * - ``test_retrans.RandomRetransTest``
      - random resends over four flows, some altered or running past N, with
        partial ACKs that free record slots out of sequence order
+   * - ``test_blocked.ForgedRetransTest``
+     - after a block match in mid-stream, resends of two earlier clean
+       segments, with their own bytes, with an alert, drop or reset
+       signature in their place and coalesced, and a resend of the blocking
+       segment are all ``BLOCKED``, none leaves and none raises an alert. A
+       resend covering no whole record is ``OVERLAP``, and the reverse
+       direction and its own resend are scanned as before (D28)
+   * - ``test_blocked.BlockedPureAckTest``
+     - pure ACKs of a blocked direction at N, below N and with a new window
+       are forwarded, its data is ``BLOCKED``, and the reverse direction
+       keeps its alerts
+   * - ``test_blocked.BlockedFinTest``
+     - a FIN with data after the block, a FIN on the blocking segment and
+       their resent FINs are ``BLOCKED``. The close still completes, and a
+       new connection on the tuple with numbers before the old block point
+       is forwarded and scanned (D31)
+   * - ``test_blocked.ResetReconnectTest``
+     - a reset rule closes the flow, then a new connection on the tuple
+       with numbers before the old block point is forwarded both ways and
+       its signatures raise their alerts (D31)
+   * - ``test_blocked.BlockThenSynTest``
+     - after a block rule alone, a new SYN and SYN-ACK are ``SYN_EST`` and
+       data stays ``BLOCKED``. An exact RST of the blocked direction is
+       forwarded and closes the flow, and the next connection is scanned
+       (D35)
+   * - ``test_blocked.RandomBlockedTest``
+     - twelve flows (large build: 24) with block matches early in a share of
+       them, partial ACKs, window updates and resends before and after the
+       block points, exact, altered or coalesced, against the model. Every
+       tuple then reconnects. The test fails unless at least five resends
+       on each side of a block point are ``BLOCKED``
    * - ``test_swap.SwapPauseCachedTest``
      - an image load of 4,096 states under cached IMIX at line rate, the pause
        measured from the rise to the fall of ``tab.pause_req`` against 4,300
@@ -406,7 +437,8 @@ finding one choice per free outcome that explains every counter.
    * - a packet of a flow after its reset verdict, until the flow is quiet
      - ``CLOSED``, or its own class; a verdict of the reverse direction
        forwarded or dropped with ``RESET_FLOW``, one of the reset
-       direction dropped with ``RESET_FLOW`` or ``BLOCKED``. The packets
+       direction dropped with ``RESET_FLOW``, or with ``BLOCKED`` when it
+       carries payload or a FIN. The packets
        that met the closed flow are the last ones in arrival order, so a
        packet that arrived before one that left was not ``CLOSED``
    * - a reconnecting SYN on a closed flow while packets of the old
