@@ -247,6 +247,11 @@ Top-level tests
        data stays ``BLOCKED``. An exact RST of the blocked direction is
        forwarded and closes the flow, and the next connection is scanned
        (D35)
+   * - ``test_blocked.HeldAfterBlockTest``
+     - segments held behind a gap whose filler blocks the direction, one
+       with a FIN, are ``BLOCKED`` when released. A held exact RST behind a
+       held segment is forwarded on its release and closes the flow, and
+       the tuple reconnects and is scanned
    * - ``test_blocked.RandomBlockedTest``
      - twelve flows (large build: 24) with block matches early in a share of
        them, partial ACKs, window updates and resends before and after the

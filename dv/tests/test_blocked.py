@@ -333,6 +333,58 @@ class BlockThenSynTest(BlockedTest):
         self.alerts_expected = 3
 
 
+# HELD SEGMENTS RELEASED INTO A BLOCKED DIRECTION
+
+@pyuvm.test()
+class HeldAfterBlockTest(BlockedTest):
+    """Segments held behind a gap whose filler blocks the direction are BLOCKED on release,
+    and a held exact RST behind them is forwarded and closes the flow."""
+
+    async def body(self):
+        rng = random.Random(13)
+
+        # data, then data with FIN, both held behind a blocking gap filler
+        held = Connection("10.40.6.1", "10.40.6.2", 43006, 80)
+        await self.send(held.handshake() + [send_data(held, 0, b"clean opening words ")[1]])
+        filler = send_data(held, 0, b"gap BLOCKME filler")[1]
+        second = send_data(held, 0, b"held words after it")[1]
+        last = send_data(held, 0, b"held last words", flags="FPA")[1]
+        held.seq[0] = (held.seq[0] + 1) & MASK32
+        await self.send([second, last, filler])
+
+        # an ACK may be classed ahead of a released segment, so it waits for the releases
+        await self.drain()
+        closing = [(held.fin(1), 1), (held.ack(0), 0)]
+        await self.send(closing)
+        self.expect(filler, "drop", RSN_RULE)
+        self.expect_all([second, last], "drop", RSN_BLOCKED)
+        self.expect_all(closing, "forward")
+
+        # data and an exact RST at its end, both held
+        reset = Connection("10.40.7.1", "10.40.7.2", 43007, 80)
+        await self.send(reset.handshake() + [send_data(reset, 0, b"clean opening words ")[1]])
+        reset_filler_seq, reset_filler = send_data(reset, 0, b"gap BLOCKME filler")
+        reset_second = send_data(reset, 0, b"held words after it")[1]
+        reset_rst = (reset.rst(0), 0)
+        await self.send([reset_second, reset_rst, reset_filler])
+        await self.drain()
+        self.expect(reset_filler, "drop", RSN_RULE)
+        self.expect(reset_second, "drop", RSN_BLOCKED)
+        self.expect(reset_rst, "forward")
+
+        # the RST closed the flow, so the tuple reconnects and is scanned
+        point = point_of(reset_filler_seq, b"gap BLOCKME filler", b"BLOCKME")
+        reset.seq = [(point - 50000) & MASK32, rng.getrandbits(32)]
+        handshake = reset.handshake()
+        fresh = [send_data(reset, 0, b"an attack at once")[1], (reset.ack(1), 1)]
+        await self.send(handshake + fresh)
+        self.expect_all(handshake + fresh, "forward")
+        self.counts = {BLOCKED_DROPS: 3, RULE_DROPS: 2, ndp.CNT_HELD: 4}
+
+        # two block matches and the new connection's attack
+        self.alerts_expected = 3
+
+
 # RANDOM TRAFFIC WITH BLOCKS AND RESENDS
 
 class BlockedTraffic:
