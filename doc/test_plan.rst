@@ -252,6 +252,10 @@ Top-level tests
        with a FIN, are ``BLOCKED`` when released. A held exact RST behind a
        held segment is forwarded on its release and closes the flow, and
        the tuple reconnects and is scanned
+   * - ``test_blocked.BlockedRefillTest``
+     - twelve blocked flows of one cache set, evicted and refilled on every
+       pass: resends before the block point and later data stay
+       ``BLOCKED``, pure ACKs and the reverse direction are forwarded
    * - ``test_blocked.RandomBlockedTest``
      - twelve flows (large build: 24) with block matches early in a share of
        them, partial ACKs, window updates and resends before and after the

@@ -5,8 +5,8 @@ import pyuvm
 from model import frames, ndp
 from model.frames import RSN_BLOCKED, RSN_NONE, RSN_OVERLAP, RSN_RULE, RSN_SYN_EST
 from model.ndp import MASK32, seq_le, seq_lt
-from tb.env import SMALL, NdpTest, TestFailure
-from tb.traffic import Connection
+from tb.env import CACHE_SETS, SMALL, NdpTest, TestFailure
+from tb.traffic import Connection, aimed, one_set
 
 BLOCKED_DROPS = ndp.CNT_DROP_BASE + RSN_BLOCKED
 RULE_DROPS = ndp.CNT_DROP_BASE + RSN_RULE
@@ -383,6 +383,46 @@ class HeldAfterBlockTest(BlockedTest):
 
         # two block matches and the new connection's attack
         self.alerts_expected = 3
+
+
+# BLOCKED STATE THROUGH DRAM
+
+@pyuvm.test()
+class BlockedRefillTest(BlockedTest):
+    """Twelve blocked flows on one cache set: every pass evicts and refills them, and the
+    blocked state read back from DRAM still drops their resends and data."""
+
+    # four buckets a cache set, the fewest that hold twelve flows three to a bucket
+    bucket_log2 = 10 if SMALL else 12
+
+    async def body(self):
+        rng = random.Random(17)
+        connections = aimed(self.bench.model, 12, one_set(CACHE_SETS), rng, net=60)
+        traffic, firsts = [], []
+        for connection in connections:
+            traffic += connection.handshake()
+        for connection in connections:
+            first_seq, first = send_data(connection, 0, b"clean opening words ")
+            firsts.append(first_seq)
+            traffic.append(first)
+        blocks = [send_data(connection, 0, b"then BLOCKME here")[1] for connection in connections]
+        await self.send(traffic + blocks)
+
+        resends, data, acks, replies = [], [], [], []
+        for connection, first_seq in zip(connections, firsts):
+            resends.append(resend(connection, 0, b"clean opening words ", first_seq))
+        for connection in connections:
+            acks.append((connection.ack(0), 0))
+            data.append(send_data(connection, 0, b"more client words")[1])
+            replies.append(send_data(connection, 1, b"a server attack")[1])
+        await self.send(resends + acks + data + replies)
+        self.expect_all(blocks, "drop", RSN_RULE)
+        self.expect_all(resends + data, "drop", RSN_BLOCKED)
+        self.expect_all(acks + replies, "forward")
+        self.counts = {BLOCKED_DROPS: 24, RULE_DROPS: 12}
+
+        # a block match and the reply's attack in every flow
+        self.alerts_expected = 24
 
 
 # RANDOM TRAFFIC WITH BLOCKS AND RESENDS
