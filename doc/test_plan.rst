@@ -247,6 +247,9 @@ Top-level tests
        data stays ``BLOCKED``. An exact RST of the blocked direction is
        forwarded and closes the flow, and the next connection is scanned
        (D35)
+   * - ``test_blocked.BlockedRstDataTest``
+     - an exact RST with payload of a blocked direction is ``BLOCKED`` but
+       still closes the flow, and the tuple reconnects and is scanned
    * - ``test_blocked.HeldAfterBlockTest``
      - segments held behind a gap whose filler blocks the direction, one
        with a FIN, are ``BLOCKED`` when released. A held exact RST behind a

@@ -333,6 +333,35 @@ class BlockThenSynTest(BlockedTest):
         self.alerts_expected = 3
 
 
+# RST WITH PAYLOAD
+
+@pyuvm.test()
+class BlockedRstDataTest(BlockedTest):
+    """An exact RST of a blocked direction that carries payload is BLOCKED, yet it is honoured
+    by the TCP stage and closes the flow, so the tuple reconnects."""
+
+    async def body(self):
+        rng = random.Random(19)
+        connection = Connection("10.40.8.1", "10.40.8.2", 43008, 80)
+        traffic = connection.handshake() + [send_data(connection, 0, b"clean words first ")[1],
+                                            (connection.ack(1), 1)]
+        block_seq, block = send_data(connection, 0, b"a BLOCKME b")
+        reset = (connection.build(0, "RA", payload=b"words on the reset"), 0)
+        await self.send(traffic + [block, reset])
+        self.expect(block, "drop", RSN_RULE)
+        self.expect(reset, "drop", RSN_BLOCKED)
+
+        await self.drain()
+        point = point_of(block_seq, b"a BLOCKME b", b"BLOCKME")
+        connection.seq = [(point - 60000) & MASK32, rng.getrandbits(32)]
+        handshake = connection.handshake()
+        fresh = [send_data(connection, 0, b"an attack at once")[1], (connection.ack(1), 1)]
+        await self.send(handshake + fresh)
+        self.expect_all(handshake + fresh, "forward")
+        self.counts = {BLOCKED_DROPS: 1, RULE_DROPS: 1, ndp.CNT_RST: 0}
+        self.alerts_expected = 2
+
+
 # HELD SEGMENTS RELEASED INTO A BLOCKED DIRECTION
 
 @pyuvm.test()
