@@ -250,6 +250,10 @@ Top-level tests
    * - ``test_blocked.BlockedRstDataTest``
      - an exact RST with payload of a blocked direction is ``BLOCKED`` but
        still closes the flow, and the tuple reconnects and is scanned
+   * - ``test_blocked.BlockedAfterLoadTest``
+     - after an image load a blocked direction's resend and data are
+       ``BLOCKED`` and its pure ACK forwarded, none with a restart alert,
+       while the reverse direction restarts with one (counter 5)
    * - ``test_blocked.HeldAfterBlockTest``
      - segments held behind a gap whose filler blocks the direction, one
        with a FIN, are ``BLOCKED`` when released. A held exact RST behind a

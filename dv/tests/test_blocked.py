@@ -362,6 +362,41 @@ class BlockedRstDataTest(BlockedTest):
         self.alerts_expected = 2
 
 
+# IMAGE LOAD WHILE BLOCKED
+
+@pyuvm.test()
+class BlockedAfterLoadTest(BlockedTest):
+    """A blocked direction keeps no generation, so after an image load its jobs are BLOCKED
+    or forwarded unscanned with no restart alert, while the reverse direction restarts."""
+
+    async def body(self):
+        connection = Connection("10.40.9.1", "10.40.9.2", 43009, 80)
+        traffic = connection.handshake()
+        first_seq, first = send_data(connection, 0, b"clean words first ")
+        block = send_data(connection, 0, b"a BLOCKME b")[1]
+        await self.send(traffic + [first, block])
+        await self.drain()
+        await self.bench.load_image("rules_wide.txt")
+
+        # the server has acknowledged nothing, so the first segment's record is still there
+        again = resend(connection, 0, b"clean words first ", first_seq)
+        data = send_data(connection, 0, b"an attack after the load")[1]
+        plain = (connection.ack(0), 0)
+        reply = send_data(connection, 1, b"a server attack")[1]
+        acknowledge = (connection.ack(0), 0)
+        await self.send([again, data, plain, reply, acknowledge])
+        self.expect(block, "drop", RSN_RULE)
+        self.expect_all([again, data], "drop", RSN_BLOCKED)
+        self.expect_all([plain, reply, acknowledge], "forward")
+        for entry in (again, data, plain):
+            if self.outcome_of(entry[0]).alerts:
+                raise TestFailure("the model raises an alert for the blocked direction")
+        self.counts = {BLOCKED_DROPS: 2, RULE_DROPS: 1, ndp.CNT_RESTART: 1}
+
+        # the block match, then the reply's restart and attack alerts
+        self.alerts_expected = 3
+
+
 # HELD SEGMENTS RELEASED INTO A BLOCKED DIRECTION
 
 @pyuvm.test()
