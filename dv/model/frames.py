@@ -27,6 +27,7 @@ RSN_OOO_POOL = 19
 RSN_RULE = 20
 RSN_BLOCKED = 21
 RSN_RESET_FLOW = 22
+RSN_NO_IMAGE = 23
 REASONS = 24
 
 REASON_NAMES = {value: name[4:] for name, value in globals().items()

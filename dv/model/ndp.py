@@ -5,14 +5,16 @@ from . import rst as rst_model
 from .frames import (TCP_ACK, TCP_FIN, TCP_RST, TCP_SYN, RSN_NONE, RSN_MIDSTREAM,
                      RSN_TABLE_FULL, RSN_SYN_EST, RSN_RST_INEXACT, RSN_OUT_WINDOW,
                      RSN_OVERLAP, RSN_CLOSED, RSN_OOO_TABLE, RSN_OOO_POOL, RSN_RULE,
-                     RSN_BLOCKED, RSN_RESET_FLOW)
+                     RSN_BLOCKED, RSN_RESET_FLOW, RSN_NO_IMAGE)
 from .layout import FS_SYN_ONLY, FS_ESTABLISHED, FS_CLOSED
 
 MASK32 = 0xFFFFFFFF
 FLOW_CAP_CELLS = 256
-ALWAYS_DROP = range(16, 23)
+ALWAYS_DROP = range(16, 24)
 
 RA_ALERT, RA_DROP, RA_BLOCK, RA_RESET = range(4)
+ALERT_MATCH, ALERT_RESTART, ALERT_HALT = 1, 2, 3
+UNTRACKED_FLOW_ID = 0xFFFFFFFF        # flow id of a halt alert of an untracked packet
 MS_PICKUP, MS_DROP, MS_HOST = range(3)
 
 # counter indices
@@ -241,7 +243,7 @@ class Held:
 
 @dataclass
 class Alert:
-    kind: int                 # 1 match, 2 restart
+    kind: int                 # 1 match, 2 restart, 3 halt
     is_v6: bool = False
     dir: int = 0
     port: int = 0
@@ -260,8 +262,8 @@ class Alert:
     optional: bool = False    # past a block point in the same packet
 
     def fields(self):
-        if self.kind == 2:
-            return (2, self.dir, self.port, self.gen, self.flow_id)
+        if self.kind in (ALERT_RESTART, ALERT_HALT):
+            return (self.kind, self.dir, self.port, self.gen, self.flow_id)
         return (1, self.is_v6, self.dir, self.port, self.action, self.overflow, self.index,
                 self.gen, self.rule, self.offset, self.seq, self.sport, self.dport,
                 self.flow_id, self.src, self.dst)
@@ -315,6 +317,7 @@ class Model:
         self.retired = []
         self.lookups_free = 0       # lookups that may count as a hit or as a miss
         self.set_keys = {}          # set -> keys installed since the last table clear
+        self.scan_halted = dfa is None
 
     # table and image commands
     def table_clear(self):
@@ -329,6 +332,15 @@ class Model:
         self.dfa = dfa
         self.config.generation = (self.config.generation + 1) & 0xFF
         self.config.start_state = dfa.start
+        self.scan_halted = False
+
+    def image_load_failed(self, in_pause):
+        """A load stopped by an error: halted only when the error came during its pause.
+
+        Generation, start state and the tables in use stay as they were.
+        """
+        if in_pause:
+            self.scan_halted = True
 
     def error_response(self):
         """A flow-table read or write answered with an error: misses act as a full table."""
@@ -342,6 +354,7 @@ class Model:
         self.config.generation = 0
         self.config.start_state = 0
         self.dfa = None
+        self.scan_halted = True
         self.cache.clear()
         self.set_keys.clear()
         self.lookups_free = 0
@@ -912,6 +925,10 @@ class Model:
     # SCAN AND ACTION
 
     def _untracked(self, seg, bucket):
+        if self.scan_halted and seg.pay_len:
+            outcome = self._no_image(seg, UNTRACKED_FLOW_ID, seg.dir)
+            outcome.direction = (seg.key, "untracked")
+            return outcome
         scan = ScanDir(state=self.config.start_state, gen=self.config.generation, restarted=True)
         outcome = self._scan(seg, scan, kind="restart", flow_id=bucket * 4, direction=0,
                              job_seq=(seg.seq + (1 if seg.has(TCP_SYN) else 0)) & MASK32)
@@ -925,7 +942,13 @@ class Model:
         if td.scan_reset:
             td.scan_reset = False
             flow.scan[d] = scan = self._fresh_scan()
-        if kind == "retrans":
+        if self.scan_halted and seg.pay_len and not scan.blocked:
+            # decided as a reset match at the first payload byte, with no restart
+            scan.restarted = False
+            scan.blocked, scan.point = True, job_seq
+            outcome = self._no_image(seg, flow.flow_id, d)
+            outcome.reset = True
+        elif kind == "retrans":
             outcome = self._rescan(seg, scan, covered, flow_id=flow.flow_id, direction=d,
                                    job_seq=job_seq)
         else:
@@ -943,6 +966,8 @@ class Model:
         if flow.reset_race:
             return self._after_reset(seg, flow, outcome)
         if flow.reset_bit and (outcome.action == "forward" or outcome.reset):
+            if outcome.reason == RSN_NO_IMAGE:
+                outcome.alerts = []
             outcome.action, outcome.reason, outcome.port = "drop", RSN_RESET_FLOW, seg.port
             outcome.reset = False
         rst_model.verdict(self, flow, seg, outcome, self.frame)
@@ -980,7 +1005,7 @@ class Model:
     def _after_reset(self, seg, flow, outcome):
         # a queued packet of the reset direction is decided after the reset verdict
         reverse = seg.dir != flow.reset_dir
-        verdict = ("drop", RSN_RULE) if outcome.reset else (outcome.action, outcome.reason)
+        verdict = ("drop", outcome.reason) if outcome.reset else (outcome.action, outcome.reason)
         options = [] if not reverse and verdict[0] == "forward" else [verdict]
         for extra in (("drop", RSN_RESET_FLOW), ("drop", RSN_CLOSED)):
             if extra not in options:
@@ -1010,6 +1035,14 @@ class Model:
             rst_model.close_race(flow)
             flow.recent = []
             flow.busy = False
+
+    def _no_image(self, seg, flow_id, direction):
+        outcome = Outcome("drop", RSN_NO_IMAGE, seg.port, kind="halted")
+        outcome.reset = False
+        outcome.epoch = None
+        outcome.alerts.append(Alert(kind=ALERT_HALT, dir=direction, port=seg.port,
+                                    gen=self.config.generation, flow_id=flow_id))
+        return outcome
 
     def _scan(self, seg, scan, kind, flow_id, direction, job_seq, rec_slot=None):
         fin = 1 if seg.has(TCP_FIN) else 0
