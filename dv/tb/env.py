@@ -256,7 +256,8 @@ class Bench:
         generation = await self.read(regs.GENERATION)
         await self.write(regs.CMD, regs.CMD_LOAD)
         status = await self.wait_status_clear(regs.STATUS_LOAD_BUSY)
-        if status & regs.STATUS_LOAD_ERROR or not status & regs.STATUS_IMAGE_VALID:
+        if status & (regs.STATUS_LOAD_ERROR | regs.STATUS_SCAN_HALTED) or \
+                not status & regs.STATUS_IMAGE_VALID:
             raise TestFailure(f"image load failed, STATUS {status:#x}")
         loaded = dfa_model.read_image(self.image)
         loaded.source_rules = dfa.rules

@@ -38,6 +38,7 @@ STATUS_LOAD_BUSY = 1 << 1
 STATUS_IMAGE_VALID = 1 << 2
 STATUS_LOAD_ERROR = 1 << 3
 STATUS_TABLE_ERROR = 1 << 4
+STATUS_SCAN_HALTED = 1 << 5
 
 INT_LOAD_DONE = 1 << 0
 INT_CLEAR_DONE = 1 << 1
@@ -69,7 +70,8 @@ def _map():
         (CTRL, "CTRL", "RW", [("enable", 0, 1, 0)]),
         (CMD, "CMD", "WO", [("clear", 0, 1, 0), ("load", 1, 1, 0), ("snapshot", 2, 1, 0)]),
         (STATUS, "STATUS", "RO", [("clear_busy", 0, 1, 0), ("load_busy", 1, 1, 0), ("image_valid", 2, 1, 0),
-                                  ("load_error", 3, 1, 0), ("table_error", 4, 1, 0)]),
+                                  ("load_error", 3, 1, 0), ("table_error", 4, 1, 0),
+                                  ("scan_halted", 5, 1, 1)]),
         (FREE_CELLS, "FREE_CELLS", "RO", [("free_cells", 0, 12, None)]),
         (INT_STATUS, "INT_STATUS", "W1C", [("load_done", 0, 1, 0), ("clear_done", 1, 1, 0),
                                            ("alert_lost", 2, 1, 0), ("load_error", 3, 1, 0),

@@ -12,9 +12,12 @@ def decode_alert(data):
              for index in range(len(data) // 16)]
     first = beats[0]
     kind = first & 0xF
-    if kind == 2:
-        return ndp.Alert(kind=2, dir=first >> 5 & 1, port=first >> 6 & 7, gen=first >> 16 & 0xFF,
-                         flow_id=first >> 32 & 0xFFFFFFFF)
+    if kind in (ndp.ALERT_RESTART, ndp.ALERT_HALT):
+        alert = ndp.Alert(kind=kind, dir=first >> 5 & 1, port=first >> 6 & 7, gen=first >> 16 & 0xFF,
+                          flow_id=first >> 32 & 0xFFFFFFFF)
+        alert.beats = len(beats)
+        alert.raw = first
+        return alert
     is_v6 = bool(first >> 4 & 1)
     alert = ndp.Alert(kind=kind, is_v6=is_v6, dir=first >> 5 & 1, port=first >> 6 & 7,
                       action=first >> 9 & 3, overflow=bool(first >> 11 & 1), index=first >> 12 & 3,
@@ -36,7 +39,7 @@ def decode_alert(data):
 def alert_key(alert):
     """Alert fields compared with the model; the flow id is compared by bucket."""
     fields = list(alert.fields())
-    if alert.kind == 2:
+    if alert.kind in (ndp.ALERT_RESTART, ndp.ALERT_HALT):
         fields[4] >>= 2
     else:
         fields[13] >>= 2
