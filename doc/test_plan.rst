@@ -25,7 +25,8 @@ Top-level tests
      - register access in the first cycle after reset, table clear, image
        load, enable
    * - ``test_startup.BadImageTest``
-     - a bad image header sets the load error and writes no table
+     - a bad image header sets the load error, writes no table and leaves
+       scanning halted as reset left it
    * - ``test_startup.EnableMidFrameTest``
      - enable cleared and set in mid-frame acts at frame boundaries (L2)
    * - ``test_startup.EnableMidFrameAllPortsTest``
@@ -38,9 +39,10 @@ Top-level tests
        a register read in the first cycle, table clear, image load and checked
        traffic (L2)
    * - ``test_startup.LoadErrorResponseTest``
-     - SLVERR on the image header and on a transition row: load error, its
-       interrupt, no table write after the header error, generation and start
-       state kept, and the old rules still scanning
+     - SLVERR on the image header and on a transition row, both before the
+       pause: load error, its interrupt, no table write after the header
+       error, generation and start state kept, scanning not halted, and the
+       old rules still scanning
    * - ``test_regs.RegisterAccessTest``
      - a write in the first cycle after reset, every register's reset value,
        every RW field written and read back with its reserved bits 0, RO
@@ -384,9 +386,42 @@ Top-level tests
        egress sink stopped: each resolves wholly with the old table or wholly
        as a restart with the new one, no alert twice (D11)
    * - ``test_races.SwapRowErrorTest``
-     - SLVERR on transition row 2,000 during the pause with a packet in
-       scan: load error and interrupt, every job decided within the pause
-       bound, nothing forwarded until a good image is loaded (D12)
+     - SLVERR on transition row 2,000 during the pause with an 8,000-byte
+       packet in scan: load error and interrupt, scanning halted with
+       generation and start state kept, the packet dropped with
+       ``NO_IMAGE`` after the pause with two RSTs and a halt alert, later
+       packets of its flow ``CLOSED``, a flow opened while halted reset at its
+       first data, and both flows scanned again after a good load (D12)
+   * - ``test_halt.NoImageAfterResetTest``
+     - data before any image load: two tracked flows (data from either end)
+       dropped with ``NO_IMAGE``, two RSTs each with the sequence numbers the
+       test kept, one halt alert each with generation 0 and no unused bit
+       set, later packets ``CLOSED``; untracked data with a halt alert of
+       flow id FFFF_FFFF and no RST; counter 31 equal to the halt alerts
+       sent plus lost, counter 5 unchanged; a good load clears the halt and
+       the reset flow reconnects and is scanned
+   * - ``test_halt.LoadErrorBeforePauseTest``
+     - SLVERR on transition row 100 of a 4,096-state image, before the
+       pause would rise: no pause, load error, scanning not halted, and the
+       old rules and generation still scan, a signature across two segments
+       included
+   * - ``test_halt.LoadErrorInterruptTest``
+     - a load with an error in the pause polled by INT_STATUS then STATUS:
+       the load error never shows while load busy is still set after it, and
+       load busy never clears without the load error; a second failing
+       load's interrupt starts a reload at once, which is taken, ends the
+       halt and restarts a stored flow with the new image
+   * - ``test_halt.HaltedRefusedJobsTest``
+     - while halted, a direction blocked by a rule gives ``BLOCKED`` and a
+       flow reset by a rule gives ``CLOSED``, neither with an alert; of
+       three packets sent back to back on one flow, the first is
+       ``NO_IMAGE`` with one halt alert and two RSTs, and the second (same
+       direction) and third (other direction) raise no alert
+   * - ``test_halt.HaltAlertLostTest``
+     - 600 untracked data packets at line rate while halted with the alert
+       sink stopped: no ingress stall, forwarded ACKs leave, halt alerts
+       dropped and counted, and counter 31 equals the halt alerts sent plus
+       those lost
 
 Outcomes left open
 ------------------

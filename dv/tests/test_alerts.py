@@ -8,7 +8,7 @@ from tb.dram import set_pauses
 from tb.env import SMALL, NdpTest, TestFailure
 from tb.traffic import Connection
 
-BEATS = {(1, False): 3, (1, True): 4, (2, False): 1, (2, True): 1}
+BEATS = {(1, False): 3, (1, True): 4, (2, False): 1, (3, False): 1}
 FIVE_MATCHES = b"attack! GET /ad, foobaz, abc and Zq"
 
 

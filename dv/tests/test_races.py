@@ -970,18 +970,17 @@ class SwapQueuedMatchTest(SwapRaceTest):
 @pyuvm.test()
 class SwapRowErrorTest(SwapRaceTest):
     """D12. The image read of transition row 2,000 returns SLVERR while the engines are paused,
-    with a long packet in scan. The block must not resume on the partly written table: the
-    load error and its interrupt are raised, every scan job is decided within the
-    specification's pause bound, and no packet is forwarded until a good image is loaded,
-    after which new flows scan with it. The fix leaves the policy for scan jobs in that state to the
-    specification, so frames then may be dropped or sent to the host, and their reason
-    counters are not compared."""
-
-    skipped_counters = (ndp.CNT_TX, ndp.CNT_HOST) + tuple(range(ndp.CNT_DROP_BASE, 56))
+    with a long packet in scan. The pause ends as any pause does and scanning is halted: the
+    load error and its interrupt are raised, GENERATION and START_STATE stay, and the long
+    packet, decided again after the pause, is dropped with NO_IMAGE, its flow reset with two
+    RSTs and one halt alert. Later packets of the flow are CLOSED, and a flow opened while
+    halted is reset at its first data. A good load ends the halt, and both flows reconnect and
+    scan with it."""
 
     async def body(self):
         bench = self.bench
-        scoreboard = self.env.scoreboard
+        model = bench.model
+        dut = cocotb.top
         flow = Connection("10.95.0.1", "10.95.0.2", 46500, 80)
         await self.send(flow.handshake())
         await self.drain()
@@ -990,59 +989,58 @@ class SwapRowErrorTest(SwapRaceTest):
         fault = Fault(lambda ident, address, beats: ident == 0x20 and
                       address <= row < address + 64 * beats)
         bench.dram.read_if.faults.append(fault)
-
-        # frames of no verdict: never forwarded, the host allowed
-        self.unscanned = set()
-        self.forwarded_unscanned = []
-        original = scoreboard.egress
-
-        def egress(observed):
-            frame, tdest, _, cycle = observed
-            if frame in self.unscanned:
-                scoreboard.egress_frames.append(observed)
-                if tdest == 0:
-                    self.forwarded_unscanned.append(cycle)
-                return
-            original(observed)
-        scoreboard.egress_input.handler = egress
-
-        long_frame = flow.data(0, digits(8000))
-        later = [flow.data(0, digits(300, index)) for index in range(4)]
-        self.unscanned.update([long_frame] + later)
         await bench.write(regs.INT_MASK, regs.INT_LOAD_ERROR)
-        await self.send([(long_frame, 0, False, self.taken(ndp.Outcome("drop")))])
+        start_state = await bench.read(regs.START_STATE)
+
+        # the long packet is abandoned at the pause and decided after it, while halted
+        self.long_frame = flow.data(0, digits(8000))
+        model.image_load_failed(in_pause=True)
+        outcome = model.process(self.long_frame, 0)
+        if outcome.reason != frames.RSN_NO_IMAGE or len(outcome.rsts) != 2:
+            raise TestFailure("model does not reset the flow of the long packet while halted")
+        await self.send([(self.long_frame, 0, False, outcome)])
         await self.wait_until(self.engine_taken, 5000, "the long packet at an engine")
         await self.start_load()
         status = await self.finish_load(limit=50000)
+        self.watch.task.cancel()
         if not fault.hits:
             raise TestFailure("the load never read row 2,000")
         if not status & regs.STATUS_LOAD_ERROR:
             raise TestFailure(f"STATUS {status:#x} without load error after SLVERR on row 2,000")
-        if not await bench.read(regs.INT_STATUS) & regs.INT_LOAD_ERROR or not int(cocotb.top.irq.value):
+        if not status & regs.STATUS_SCAN_HALTED or status & regs.STATUS_IMAGE_VALID:
+            raise TestFailure(f"STATUS {status:#x}: scanning not halted after an error in the pause")
+        if not await bench.read(regs.INT_STATUS) & regs.INT_LOAD_ERROR or not int(dut.irq.value):
             raise TestFailure("no load-error interrupt")
-        await self.send([(frame, 0, False, self.taken(ndp.Outcome("drop"))) for frame in later])
-        await bench.rx.wait()
-
-        # every job is decided within the pause bound, so no cell stays taken
-        start = bench.cycle
-        while await self.held_cells():
-            if bench.cycle - start > PAUSE_LIMIT:
-                raise TestFailure(f"{await self.held_cells()} cells still taken {PAUSE_LIMIT} cycles "
-                                  f"after the last frame, with the table partly written")
-            await ClockCycles(cocotb.top.clk, 50)
+        if await bench.read(regs.GENERATION) != self.generation or \
+                await bench.read(regs.START_STATE) != start_state:
+            raise TestFailure("GENERATION or START_STATE moved after an error in the pause")
         await bench.write(regs.INT_STATUS, regs.INT_LOAD_ERROR)
         await bench.write(regs.INT_MASK, 0)
-        self.watch.task.cancel()
         await self.drain()
 
-        # a good image, then fresh flows
+        # the reset flow is closed; a flow opened while halted is reset at its first data
+        opened = Connection("10.95.2.1", "10.95.2.2", 46502, 80)
+        await self.send([(flow.data(0, digits(300, index)), 0) for index in range(4)]
+                        + [(flow.data(1, digits(200)), 1)] + opened.handshake())
+        await self.drain()
+        await self.send([(opened.data(1, b"a reply while halted"), 1)])
+        await self.drain()
+
+        # a good image, then both flows reconnect
         await bench.load_image("rules_basic.txt")
-        fresh = Connection("10.95.1.1", "10.95.1.2", 46501, 80)
-        await self.send(fresh.handshake() + [(fresh.data(0, b"an attack after the reload"), 0),
-                                             (fresh.ack(1), 1)])
+        for connection in (flow, opened):
+            connection.seq = [(value + 0x10000) & 0xFFFFFFFF for value in connection.seq]
+            await self.send(connection.handshake() + [(connection.data(0, b"an attack after the reload"), 0),
+                                                      (connection.ack(1), 1)])
 
     async def check(self):
-        for cycle in self.forwarded_unscanned:
-            self.env.scoreboard.error(f"cycle {cycle}: a frame was forwarded with no valid table")
+        pauses = self.watch.pauses
+        left = [cycle for frame, _, _, cycle in self.env.scoreboard.egress_frames
+                if frames.decode(frame).segment is not None
+                and frames.decode(frame).segment.has(frames.TCP_RST)]
+        if not pauses:
+            raise TestFailure("no scan pause was seen on the table-write interface")
+        if not left or left[0] <= pauses[0][1]:
+            raise TestFailure(f"the long packet's RSTs left at {left[:2]}, not after the pause "
+                              f"{pauses[0]}")
         await super().check()
-

@@ -267,11 +267,16 @@ def spec_fields(text):
 
 def spec_reset(text):
     found = re.search(r"reset (\d+)'h([0-9A-Fa-f]+)|reset ([\d,]+)", text)
-    if not found:
-        return 0
-    if found.group(2):
-        return int(found.group(2), 16)
-    return int(found.group(3).replace(",", ""))
+    value = 0
+    if found and found.group(2):
+        value = int(found.group(2), 16)
+    elif found:
+        value = int(found.group(3).replace(",", ""))
+
+    # a field of its own reset value, as "[5] scan halted (reset value 1)"
+    for lsb, field_value in re.findall(r"\[(?:\d+:)?(\d+)\][^\[]*?\(reset value (\d+)\)", text):
+        value |= int(field_value) << int(lsb)
+    return value
 
 
 def words(name):

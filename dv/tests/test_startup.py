@@ -50,6 +50,9 @@ class StartupTest(NdpTest):
                 raise TestFailure(f"register {address:#05x} reset value {observed:#x}, expected {value:#x}")
         if await bench.read(regs.FREE_CELLS) & 0xFFF != CELLS:
             raise TestFailure("FREE_CELLS after reset")
+        status = await bench.read(regs.STATUS)
+        if status != regs.STATUS_SCAN_HALTED:
+            raise TestFailure(f"STATUS {status:#x} after reset, expected scan halted alone")
         if await bench.read(0x1F0) != 0:
             raise TestFailure("unmapped register does not read 0")
 
@@ -80,6 +83,9 @@ class BadImageTest(NdpTest):
         status = await bench.wait_status_clear(regs.STATUS_LOAD_BUSY)
         if not status & regs.STATUS_LOAD_ERROR:
             raise TestFailure(f"bad magic did not set load error, STATUS {status:#x}")
+        if not status & regs.STATUS_SCAN_HALTED or status & regs.STATUS_IMAGE_VALID:
+            raise TestFailure(f"STATUS {status:#x}: a load stopped at its header changed the halt "
+                              f"that reset set")
         if not await bench.read(regs.INT_STATUS) & regs.INT_LOAD_ERROR:
             raise TestFailure("INT_STATUS load error not set")
         await bench.write(regs.INT_MASK, regs.INT_LOAD_ERROR)
@@ -360,6 +366,9 @@ class LoadErrorResponseTest(NdpTest):
                 raise TestFailure(f"the load never read beat {beat_index}")
             if not status & regs.STATUS_LOAD_ERROR:
                 raise TestFailure(f"error on beat {beat_index}: STATUS {status:#x} without load error")
+            if status & regs.STATUS_SCAN_HALTED or not status & regs.STATUS_IMAGE_VALID:
+                raise TestFailure(f"error on beat {beat_index} before the pause: STATUS {status:#x} "
+                                  f"with scanning halted")
             if not await bench.read(regs.INT_STATUS) & regs.INT_LOAD_ERROR or not int(dut.irq.value):
                 raise TestFailure(f"error on beat {beat_index}: no load-error interrupt")
             if check_writes and writes:

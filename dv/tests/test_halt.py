@@ -1,0 +1,529 @@
+import random
+
+import cocotb
+import pyuvm
+from cocotb.triggers import ClockCycles, FallingEdge, RisingEdge
+
+from model import dfa as dfa_model
+from model import frames, ndp
+from model.frames import RSN_BLOCKED, RSN_CLOSED, RSN_NO_IMAGE, RSN_RESET_FLOW
+from tb import regs
+from tb.dram import Fault, set_pauses
+from tb.env import IMAGE_BASE, SMALL, NdpTest, TestFailure
+from tb.traffic import Connection, aimed, one_bucket
+from test_races import full_size_dfa
+
+ERROR_ROW = 2000        # read during the pause, which starts once 640 rows are staged
+EARLY_ROW = 100         # read while rows are still being staged
+LOADER_ID = 0x20
+HALT_UNUSED_BITS = 1 << 4 | 0x7F << 9 | 0xFF << 24      # beat 0 bits outside every halt alert field
+CNT_NO_IMAGE = ndp.CNT_DROP_BASE + RSN_NO_IMAGE
+DIGITS = b"0123456789"
+LINE_RATE = 10e9 if SMALL else 50e9
+BEAT_RATE = 512 * 400e6                 # bits a cycle at the ingress port
+
+
+def digits(size, offset=0):
+    return bytes(DIGITS[(offset + index) % 10] for index in range(size))
+
+
+def row_fault(row):
+    """SLVERR on the loader's read burst that carries transition row `row`."""
+    address = IMAGE_BASE + 64 * (dfa_model.IMG_ROW_BASE + row)
+    return Fault(lambda ident, start, beats: ident == LOADER_ID and start <= address < start + 64 * beats)
+
+
+class LoadWatch:
+    """Cycles of the loader's pause request and its table writes, sampled in mid-cycle."""
+
+    def __init__(self, bench):
+        self.bench = bench
+        self.pauses = []            # (first cycle, last cycle)
+        self.writes = 0
+        self.task = cocotb.start_soon(self.run())
+
+    async def run(self):
+        tab = cocotb.top.tab
+        start = None
+        while True:
+            await FallingEdge(cocotb.top.clk)
+            if int(tab.wr_valid.value):
+                self.writes += 1
+            requested = int(tab.pause_req.value)
+            if requested and start is None:
+                start = self.bench.cycle
+            elif not requested and start is not None:
+                self.pauses.append((start, self.bench.cycle - 1))
+                start = None
+
+
+class HaltTest(NdpTest):
+    rx_valid = 1.0
+    tx_ready = 1.0
+    dram_ready = 1.0
+    watchdog_cycles = 600000
+    load_at_bring_up = True
+
+    async def bring_up(self):
+        if self.load_at_bring_up:
+            await super().bring_up()
+            return
+        bench = self.bench
+        await bench.configure(bucket_log2=self.bucket_log2, class_host=self.class_host,
+                              policy=self.policy, ttl_floor=self.ttl_floor)
+        await bench.table_clear()
+        status = await self.expect_status(True, "after reset")
+        if status & (regs.STATUS_LOAD_BUSY | regs.STATUS_LOAD_ERROR):
+            raise TestFailure(f"STATUS {status:#x} after reset")
+        if await bench.read(regs.GENERATION) != 0:
+            raise TestFailure("GENERATION not 0 after reset")
+        await bench.enable()
+
+    async def expect_status(self, halted, what):
+        status = await self.bench.read(regs.STATUS)
+        if bool(status & regs.STATUS_SCAN_HALTED) != halted or \
+                bool(status & regs.STATUS_IMAGE_VALID) == halted:
+            raise TestFailure(f"{what}: STATUS {status:#x}, expected scan halted {int(halted)} "
+                              f"and image valid {int(not halted)}")
+        return status
+
+    def stage(self, rules_file="rules_wide.txt"):
+        """A 4,096-state image in DRAM, so the loader stages 640 rows before it pauses."""
+        dfa = full_size_dfa(rules_file)
+        self.bench.dram.write(IMAGE_BASE, dfa.image())
+        loaded = dfa_model.read_image(dfa.image())
+        loaded.source_rules = dfa.rules
+        return loaded
+
+    async def failed_load(self, row, in_pause):
+        """A load whose read of transition row `row` gets SLVERR; returns the watch of it."""
+        bench = self.bench
+        self.stage()
+        fault = row_fault(row)
+        bench.dram.read_if.faults.append(fault)
+        generation = await bench.read(regs.GENERATION)
+        start_state = await bench.read(regs.START_STATE)
+        watch = LoadWatch(bench)
+        await bench.write(regs.CMD, regs.CMD_LOAD)
+        status = await bench.wait_status_clear(regs.STATUS_LOAD_BUSY, limit=50000)
+        await ClockCycles(cocotb.top.clk, 5)
+        watch.task.cancel()
+        if not fault.hits:
+            raise TestFailure(f"the load never read row {row}")
+        if not status & regs.STATUS_LOAD_ERROR:
+            raise TestFailure(f"STATUS {status:#x} without load error after SLVERR on row {row}")
+        if bool(watch.pauses) != in_pause:
+            raise TestFailure(f"SLVERR on row {row}: pauses {watch.pauses}, expected "
+                              f"{'one' if in_pause else 'none'}")
+        if await bench.read(regs.GENERATION) != generation or \
+                await bench.read(regs.START_STATE) != start_state:
+            raise TestFailure(f"SLVERR on row {row}: GENERATION or START_STATE moved")
+        bench.model.image_load_failed(in_pause)
+        await bench.write(regs.INT_STATUS, regs.INT_LOAD_ERROR)
+        return watch
+
+    def halt_alerts(self, since=0):
+        return [alert for alert in self.env.scoreboard.observed_alerts[since:]
+                if alert.kind == ndp.ALERT_HALT]
+
+    def check_halt_alert(self, alert, flow_id=None):
+        if alert.raw & HALT_UNUSED_BITS:
+            raise TestFailure(f"halt alert {alert.raw:#034x} has unused bits set")
+        if flow_id is not None and alert.flow_id != flow_id:
+            raise TestFailure(f"halt alert flow id {alert.flow_id:#010x}, expected {flow_id:#010x}")
+
+    def rsts_of(self, connection):
+        """Generated RSTs on egress between the two ends of a connection, as decoded segments
+        with their egress port."""
+        ends = set(connection.tcp_port)
+        found = []
+        for frame, tdest, tuser, cycle in self.env.scoreboard.egress_frames:
+            segment = frames.decode(frame).segment
+            if segment is not None and segment.has(frames.TCP_RST) and \
+                    {segment.sport, segment.dport} == ends:
+                found.append((segment, tuser >> 5))
+        return found
+
+    def check_rst_pair(self, connection, offender, first_byte, reverse_end):
+        """Both RSTs of a reset at `offender`'s segment, from the sequence numbers the test
+        kept: the receiver's first, then the sender's."""
+        receiver = 1 - offender
+        pair = self.rsts_of(connection)
+        wanted = [(connection.tcp_port[offender], connection.tcp_port[receiver], first_byte,
+                   reverse_end, connection.port_of(receiver)),
+                  (connection.tcp_port[receiver], connection.tcp_port[offender], reverse_end,
+                   first_byte, connection.port_of(offender))]
+        seen = [(segment.sport, segment.dport, segment.seq, segment.ack, port) for segment, port in pair]
+        if seen != wanted:
+            raise TestFailure(f"RSTs of {connection.tcp_port}: {seen}, expected {wanted}")
+
+    def counter_deltas(self, before, after):
+        return [late - early for early, late in zip(before, after)]
+
+
+# DATA BEFORE ANY IMAGE
+
+@pyuvm.test()
+class NoImageAfterResetTest(HaltTest):
+    """Reset leaves scanning halted. Data of two tracked flows (one from each end) is dropped
+    with NO_IMAGE, each flow is reset with two RSTs and a halt alert, and its later packets
+    are CLOSED. Untracked data takes NO_IMAGE with a halt alert of flow id FFFF_FFFF and no
+    RST. Counters 31, 3, 4, 5 and 59 agree. A good load clears the halt, and the reset flow
+    reconnects and is scanned."""
+
+    load_at_bring_up = False
+
+    async def body(self):
+        bench = self.bench
+        model = bench.model
+        rng = random.Random(self.seed + 90)
+        since = len(self.env.scoreboard.observed_alerts)
+        before = await bench.counters()
+
+        # tracked flows, data from the client of one and from the server of the other
+        client_first = Connection("10.96.0.1", "10.96.0.2", 46600, 80, ingress=(2, 3), rng=rng)
+        server_first = Connection("10.96.1.1", "10.96.1.2", 46601, 80, ingress=(4, 5), rng=rng)
+        await self.send(client_first.handshake() + server_first.handshake())
+        await self.drain()
+        client_reset = (client_first.seq[0], client_first.seq[1])
+        server_reset = (server_first.seq[1], server_first.seq[0])
+        await self.send([(client_first.data(0, b"data while halted"), 2)])
+        await self.drain()
+        await self.send([(server_first.data(1, b"reply while halted"), 5)])
+        await self.drain()
+
+        # both flows are closed now
+        await self.send([(client_first.data(0, b"after the reset"), 2), (client_first.ack(1), 3),
+                         (server_first.data(1, b"more"), 5), (server_first.data(0, b"and more"), 4)])
+        await self.drain()
+        for item in self.env.scoreboard.outcomes[-4:]:
+            if item.outcome.reason != RSN_CLOSED:
+                raise TestFailure(f"model gives {frames.REASON_NAMES[item.outcome.reason]} for a "
+                                  f"packet of a flow reset while halted")
+
+        # untracked: four established flows fill a bucket and a fifth finds no way
+        flows = aimed(model, 5, one_bucket(), rng, net=97)
+        for connection in flows[:4]:
+            await self.send(connection.handshake())
+        await self.drain()
+        untracked = flows[4]
+        await self.send(untracked.handshake())
+        await self.drain()
+        await self.send([(untracked.data(0, b"untracked while halted"), untracked.port_of(0)),
+                         (untracked.data(1, b"untracked reply"), untracked.port_of(1))])
+        await self.drain()
+        untracked_outcomes = [item.outcome for item in self.env.scoreboard.outcomes[-2:]]
+        if any(outcome.tracked or outcome.reason != RSN_NO_IMAGE for outcome in untracked_outcomes):
+            raise TestFailure("model does not give the fifth flow of the bucket untracked NO_IMAGE")
+
+        # halt alerts, RSTs and counters of the halted phase
+        after = await bench.counters()
+        delta = self.counter_deltas(before, after)
+        alerts = self.halt_alerts(since)
+        self.logger.info(f"halted phase: {len(alerts)} halt alerts, counter 31 {delta[CNT_NO_IMAGE]}, "
+                         f"alerts {delta[ndp.CNT_ALERT]} sent {delta[ndp.CNT_ALERT_LOST]} lost, "
+                         f"restarts {delta[ndp.CNT_RESTART]}, RSTs {delta[ndp.CNT_RST]}")
+        if len(alerts) != 4 or delta[CNT_NO_IMAGE] != 4:
+            raise TestFailure(f"{len(alerts)} halt alerts and counter 31 at {delta[CNT_NO_IMAGE]}, "
+                              f"expected 4 and 4")
+        if delta[ndp.CNT_ALERT] + delta[ndp.CNT_ALERT_LOST] != delta[CNT_NO_IMAGE]:
+            raise TestFailure("counter 31 differs from the alerts sent plus lost")
+        if delta[ndp.CNT_RESTART] or delta[ndp.CNT_RST] != 4:
+            raise TestFailure(f"restart counter moved by {delta[ndp.CNT_RESTART]}, RST counter by "
+                              f"{delta[ndp.CNT_RST]} (expected 0 and 4)")
+        for alert in alerts:
+            self.check_halt_alert(alert)
+            if alert.gen != 0:
+                raise TestFailure(f"halt alert generation {alert.gen} before any load")
+        ids = sorted(alert.flow_id for alert in alerts)
+        if ids[2:] != [ndp.UNTRACKED_FLOW_ID] * 2 or ndp.UNTRACKED_FLOW_ID in ids[:2]:
+            raise TestFailure(f"halt alert flow ids {[hex(value) for value in ids]}: expected two "
+                              f"tracked and two of FFFF_FFFF")
+        self.check_rst_pair(client_first, 0, *client_reset)
+        self.check_rst_pair(server_first, 1, *server_reset)
+        if self.rsts_of(untracked):
+            raise TestFailure("an untracked NO_IMAGE packet sent an RST")
+
+        # a good load ends the halt; the reset flow reconnects and is scanned
+        await bench.load_image(self.rules_file)
+        await self.expect_status(False, "after the first load")
+        client_first.seq = [rng.getrandbits(32), rng.getrandbits(32)]
+        since = len(self.env.scoreboard.observed_alerts)
+        await self.send(client_first.handshake() + [(client_first.data(0, b"an attack after the load"), 2),
+                                                    (client_first.ack(1), 3)])
+        await self.drain()
+        matches = [alert for alert in self.env.scoreboard.observed_alerts[since:] if alert.kind == 1]
+        if not matches or any(alert.gen != 1 for alert in matches):
+            raise TestFailure("the reconnected flow gave no match alert of generation 1")
+
+
+# ERROR RESPONSES OF A LOAD
+
+@pyuvm.test()
+class LoadErrorBeforePauseTest(HaltTest):
+    """SLVERR on transition row 100 of a 4,096-state image, read while rows are still staged:
+    the load stops with no pause, scanning is not halted, and traffic scans with the old image
+    and generation, a signature across two segments included."""
+
+    async def body(self):
+        bench = self.bench
+        rng = random.Random(self.seed + 98)
+        connection = Connection("10.98.0.1", "10.98.0.2", 46800, 80, rng=rng)
+        await self.send(connection.handshake() + [(connection.data(0, b"before the load att"), 0),
+                                                  (connection.ack(1), 1)])
+        await self.drain()
+        # the small tables may be written into the bank not in use, rows only in a pause
+        watch = await self.failed_load(EARLY_ROW, in_pause=False)
+        self.logger.info(f"{watch.writes} table writes before the error")
+        await self.expect_status(False, "after an error before the pause")
+
+        # the old rules and generation, on the open flow and on a new one
+        since = len(self.env.scoreboard.observed_alerts)
+        fresh = Connection("10.98.1.1", "10.98.1.2", 46801, 80, rng=rng)
+        await self.send([(connection.data(0, b"ack and GET /ad"), 0), (connection.ack(1), 1)]
+                        + fresh.handshake()
+                        + [(fresh.data(1, b"GET /ad from the server"), 1), (fresh.ack(0), 0)])
+        await self.drain()
+        rules = sorted(alert.rule for alert in self.env.scoreboard.observed_alerts[since:]
+                       if alert.kind == 1)
+        if rules != [1, 2, 2]:
+            raise TestFailure(f"rules {rules} matched after the failed load, expected the old "
+                              f"image's 1, 2 and 2")
+
+
+@pyuvm.test()
+class LoadErrorInterruptTest(HaltTest):
+    """An error during the pause halts scanning. INT_STATUS.load_error is never read while
+    STATUS.load_busy is still set after it, and STATUS never shows load busy clear without the
+    error in INT_STATUS. A second failing load's interrupt starts a reload at once, which is
+    taken and ends the halt. A flow stored before the failed loads then restarts with the new
+    image."""
+
+    async def body(self):
+        bench = self.bench
+        dut = cocotb.top
+        model = bench.model
+        rng = random.Random(self.seed + 99)
+        stored = Connection("10.99.0.1", "10.99.0.2", 46900, 80, rng=rng)
+        await self.send(stored.handshake() + [(stored.data(0, b"before the loads"), 0),
+                                              (stored.ack(1), 1)])
+        await self.drain()
+        await bench.write(regs.INT_STATUS, 0xFFFFFFFF)
+        await bench.write(regs.INT_MASK, regs.INT_LOAD_ERROR)
+        generation = await bench.read(regs.GENERATION)
+
+        # polled: INT_STATUS, then STATUS, until the load ends
+        loaded = self.stage()
+        fault = row_fault(ERROR_ROW)
+        bench.dram.read_if.faults.append(fault)
+        await bench.write(regs.CMD, regs.CMD_LOAD)
+        reads = 0
+        while True:
+            interrupt = await bench.read(regs.INT_STATUS)
+            status = await bench.read(regs.STATUS)
+            reads += 1
+            if interrupt & regs.INT_LOAD_ERROR:
+                if status & regs.STATUS_LOAD_BUSY:
+                    raise TestFailure(f"STATUS {status:#x} with load busy read after INT_STATUS "
+                                      f"{interrupt:#x} showed the load error")
+                break
+            if not status & regs.STATUS_LOAD_BUSY:
+                interrupt = await bench.read(regs.INT_STATUS)
+                if not interrupt & regs.INT_LOAD_ERROR:
+                    raise TestFailure(f"STATUS {status:#x} with load busy clear, then INT_STATUS "
+                                      f"{interrupt:#x} without the load error")
+                break
+            if reads > 20000:
+                raise TestFailure("the load is still busy after 20,000 polls")
+        if not fault.hits:
+            raise TestFailure(f"the load never read row {ERROR_ROW}")
+        if not status & regs.STATUS_LOAD_ERROR or not int(dut.irq.value):
+            raise TestFailure(f"STATUS {status:#x} or irq without the load error")
+        model.image_load_failed(in_pause=True)
+        await self.expect_status(True, "after an error during the pause")
+        self.logger.info(f"load error seen after {reads} polls")
+
+        # interrupt driven: the handler starts the next load as soon as irq rises
+        await bench.write(regs.INT_STATUS, regs.INT_LOAD_ERROR)
+        second = row_fault(ERROR_ROW)
+        bench.dram.read_if.faults.append(second)
+        await bench.write(regs.CMD, regs.CMD_LOAD)
+        await RisingEdge(dut.irq)
+        risen = bench.cycle
+        await bench.write(regs.CMD, regs.CMD_LOAD)
+        self.logger.info(f"reload written {bench.cycle - risen} cycles after irq rose")
+        if not second.hits:
+            raise TestFailure(f"the second load never read row {ERROR_ROW}")
+        status = await bench.wait_status_clear(regs.STATUS_LOAD_BUSY, limit=50000)
+        interrupt = await bench.read(regs.INT_STATUS)
+        now = await bench.read(regs.GENERATION)
+        if status & regs.STATUS_LOAD_ERROR or not interrupt & regs.INT_LOAD_DONE or \
+                now != (generation + 1) & 0xFF:
+            raise TestFailure(f"the reload started at the interrupt was not taken or failed: STATUS "
+                              f"{status:#x}, INT_STATUS {interrupt:#x}, GENERATION {now}")
+        model.image_loaded(loaded)
+        bench.dfa = loaded
+        await self.expect_status(False, "after the reload")
+        await bench.write(regs.INT_STATUS, 0xFFFFFFFF)
+        await bench.write(regs.INT_MASK, 0)
+
+        # the stored flow restarts with the new image, a new flow scans with it
+        since = len(self.env.scoreboard.observed_alerts)
+        fresh = Connection("10.99.1.1", "10.99.1.2", 46901, 80, rng=rng)
+        await self.send([(stored.data(0, b"an attack after the reload"), 0), (stored.ack(1), 1)]
+                        + fresh.handshake() + [(fresh.data(0, b"user=abc&pass"), 0), (fresh.ack(1), 1)])
+        await self.drain()
+        alerts = self.env.scoreboard.observed_alerts[since:]
+        rules = sorted(alert.rule for alert in alerts if alert.kind == 1)
+        restarts = [alert for alert in alerts if alert.kind == ndp.ALERT_RESTART and alert.gen == now]
+        if rules != [10, 12] or not restarts:
+            raise TestFailure(f"rules {rules} and {len(restarts)} restart alerts after the reload, "
+                              f"expected rules 10 and 12 of the new image and a restart")
+
+
+# JOBS REFUSED BEFORE NO_IMAGE
+
+@pyuvm.test()
+class HaltedRefusedJobsTest(HaltTest):
+    """While halted, a job of a direction blocked by a rule is BLOCKED and a packet of a flow
+    reset by a rule is CLOSED, neither with an alert. Of three packets sent back to back on
+    one flow, the first is NO_IMAGE with one halt alert and two RSTs. The second, of the same
+    direction, and the third, of the other, are decided after it and raise no alert."""
+
+    def loosen(self, outcome, reasons):
+        """A drop whose reason depends on when the reset-flow command lands."""
+        self.bench.model._uncount(outcome)
+        outcome.options = [("drop", reason) for reason in reasons]
+        outcome.alerts = []
+
+    async def body(self):
+        bench = self.bench
+        model = bench.model
+        rng = random.Random(self.seed + 100)
+        blocked = Connection("10.100.0.1", "10.100.0.2", 47000, 80, rng=rng)
+        reset = Connection("10.100.1.1", "10.100.1.2", 47001, 80, rng=rng)
+        racing = Connection("10.100.2.1", "10.100.2.2", 47002, 80, rng=rng)
+        await self.send(blocked.handshake() + [(blocked.data(0, b"xx BLOCKME yy"), 0), (blocked.ack(1), 1)])
+        await self.send(reset.handshake() + [(reset.data(0, b"xx KILL\x00 yy"), 0)])
+        await self.send(racing.handshake())
+        await self.drain()
+
+        await self.failed_load(ERROR_ROW, in_pause=True)
+        await self.expect_status(True, "after an error during the pause")
+        since = len(self.env.scoreboard.observed_alerts)
+        before = await bench.counters()
+
+        # refused before NO_IMAGE, with no alert
+        await self.send([(blocked.data(0, b"blocked while halted"), 0), (blocked.ack(1), 1),
+                         (reset.data(0, b"closed while halted"), 0), (reset.data(1, b"reply"), 1)])
+        await self.drain()
+        reasons = [item.outcome.reason for item in self.env.scoreboard.outcomes[-4:]]
+        if reasons != [RSN_BLOCKED, frames.RSN_NONE, RSN_CLOSED, RSN_CLOSED]:
+            raise TestFailure(f"model gives {[frames.REASON_NAMES[reason] for reason in reasons]}")
+        if self.halt_alerts(since):
+            raise TestFailure("a halt alert for a BLOCKED or CLOSED packet")
+
+        # three back to back: the first resets the flow, the others are decided after it
+        first_byte, reverse_end = racing.seq
+        planned = []
+        for frame, port in ((racing.data(0, b"first while halted"), 0),
+                            (racing.data(0, b"second while halted"), 0),
+                            (racing.data(1, b"reverse while halted"), 1)):
+            planned.append((frame, port, False, model.process(frame, port)))
+        if planned[0][3].reason != RSN_NO_IMAGE or len(planned[0][3].rsts) != 2:
+            raise TestFailure("model does not reset the flow at its first packet while halted")
+        self.loosen(planned[1][3], (RSN_BLOCKED, RSN_RESET_FLOW, RSN_CLOSED))
+        self.loosen(planned[2][3], (RSN_RESET_FLOW, RSN_CLOSED))
+        await self.send(planned)
+        await self.drain()
+        self.check_rst_pair(racing, 0, first_byte, reverse_end)
+        alerts = self.halt_alerts(since)
+        if len(alerts) != 1:
+            raise TestFailure(f"{len(alerts)} halt alerts, expected one for the first packet")
+        self.check_halt_alert(alerts[0], model.flows[planned[0][3].segment.key].flow_id)
+        delta = self.counter_deltas(before, await bench.counters())
+        if delta[CNT_NO_IMAGE] != 1 or delta[ndp.CNT_ALERT] != 1:
+            raise TestFailure(f"counter 31 moved by {delta[CNT_NO_IMAGE]} and counter 3 by "
+                              f"{delta[ndp.CNT_ALERT]}, expected 1 and 1")
+        chosen = [item.chosen for item in self.env.scoreboard.outcomes[-2:]]
+        self.logger.info(f"packets after the reset verdict: {chosen} (None is a drop)")
+
+        # a good image, then the flow reconnects
+        await bench.load_image(self.rules_file)
+        racing.seq = [rng.getrandbits(32), rng.getrandbits(32)]
+        await self.send(racing.handshake() + [(racing.data(0, b"attack after the reload"), 0),
+                                              (racing.ack(1), 1)])
+
+
+# HALT ALERTS WITH NO ROOM
+
+@pyuvm.test()
+class HaltAlertLostTest(HaltTest):
+    """Untracked data while halted, with the alert sink stopped: the halt alerts that find no
+    room are dropped and counted, ingress never waits for them, and counter 31 equals the
+    halt alerts sent plus those lost."""
+
+    load_at_bring_up = False
+    packets = 600
+    rx_valid = LINE_RATE / BEAT_RATE
+
+    async def body(self):
+        bench = self.bench
+        dut = cocotb.top
+        rng = random.Random(self.seed + 101)
+        flows = aimed(bench.model, 5, one_bucket(), rng, net=101)
+        for connection in flows[:4]:
+            await self.send(connection.handshake())
+        await self.drain()
+        untracked = flows[4]
+        self.before = await bench.counters()
+
+        def stopped():
+            while True:
+                yield True
+        set_pauses(bench.alert, stopped())
+        stalls = []
+
+        async def count_stalls():
+            while True:
+                await FallingEdge(dut.clk)
+                if int(dut.s_axis_rx_tvalid.value) and not int(dut.s_axis_rx_tready.value):
+                    stalls.append(bench.cycle)
+        counter = cocotb.start_soon(count_stalls())
+        # an untracked ACK now and then, forwarded while the alert sink stays stopped
+        traffic = []
+        for index in range(self.packets):
+            traffic.append((untracked.data(0, digits(6, index)), untracked.port_of(0)))
+            if index % 20 == 19:
+                traffic.append((untracked.ack(1), untracked.port_of(1)))
+        await self.send(traffic)
+        await self.drain()
+        counter.cancel()
+        if self.env.scoreboard.alerts_seen:
+            raise TestFailure("an alert left while the sink was stopped")
+        if self.env.scoreboard.outstanding() - sum(self.env.scoreboard.expected_alerts.values()):
+            raise TestFailure("frames waited on the stopped alert sink")
+        if stalls:
+            raise TestFailure(f"ingress stalled {len(stalls)} cycles at line rate with the alert "
+                              f"sink stopped")
+        if not await bench.read(regs.INT_STATUS) & regs.INT_ALERT_LOST:
+            raise TestFailure("INT_STATUS without alert lost")
+        set_pauses(bench.alert, None)
+        await ClockCycles(dut.clk, 3000)
+
+    async def check(self):
+        await super().check()
+        delta = self.counter_deltas(self.before, self.results["counters"])
+        sent, lost = delta[ndp.CNT_ALERT], delta[ndp.CNT_ALERT_LOST]
+        seen = len(self.halt_alerts())
+        self.logger.info(f"{self.packets} untracked packets: counter 31 {delta[CNT_NO_IMAGE]}, "
+                         f"halt alerts sent {sent}, lost {lost}, seen {seen}")
+        if delta[CNT_NO_IMAGE] != self.packets:
+            raise TestFailure(f"counter 31 moved by {delta[CNT_NO_IMAGE]}, expected {self.packets}")
+        if not lost:
+            raise TestFailure("no halt alert was counted lost")
+        if sent != seen or sent + lost != delta[CNT_NO_IMAGE]:
+            raise TestFailure(f"halt alerts sent {sent} and lost {lost}, seen {seen}, counter 31 "
+                              f"{delta[CNT_NO_IMAGE]}")
+        for alert in self.halt_alerts():
+            self.check_halt_alert(alert, ndp.UNTRACKED_FLOW_ID)
