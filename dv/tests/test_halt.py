@@ -34,21 +34,30 @@ def row_fault(row):
 
 
 class LoadWatch:
-    """Cycles of the loader's pause request and its table writes, sampled in mid-cycle."""
+    """Cycles of the loader's pause request and its table writes, and its read bursts still
+    outstanding on the AXI master, sampled in mid-cycle."""
 
     def __init__(self, bench):
         self.bench = bench
         self.pauses = []            # (first cycle, last cycle)
         self.writes = 0
+        self.outstanding = 0
         self.task = cocotb.start_soon(self.run())
 
     async def run(self):
-        tab = cocotb.top.tab
+        dut = cocotb.top
+        tab = dut.tab
         start = None
         while True:
-            await FallingEdge(cocotb.top.clk)
+            await FallingEdge(dut.clk)
             if int(tab.wr_valid.value):
                 self.writes += 1
+            if int(dut.m_axi_arvalid.value) and int(dut.m_axi_arready.value) and \
+                    int(dut.m_axi_arid.value) == LOADER_ID:
+                self.outstanding += 1
+            if int(dut.m_axi_rvalid.value) and int(dut.m_axi_rready.value) and \
+                    int(dut.m_axi_rlast.value) and int(dut.m_axi_rid.value) == LOADER_ID:
+                self.outstanding -= 1
             requested = int(tab.pause_req.value)
             if requested and start is None:
                 start = self.bench.cycle
@@ -106,8 +115,11 @@ class HaltTest(NdpTest):
         watch = LoadWatch(bench)
         await bench.write(regs.CMD, regs.CMD_LOAD)
         status = await bench.wait_status_clear(regs.STATUS_LOAD_BUSY, limit=50000)
+        outstanding = watch.outstanding
         await ClockCycles(cocotb.top.clk, 5)
         watch.task.cancel()
+        if outstanding:
+            raise TestFailure(f"STATUS.load_busy clear with {outstanding} loader bursts outstanding")
         if not fault.hits:
             raise TestFailure(f"the load never read row {row}")
         if not status & regs.STATUS_LOAD_ERROR:
@@ -167,8 +179,8 @@ class HaltTest(NdpTest):
 class NoImageAfterResetTest(HaltTest):
     """Reset leaves scanning halted. Data of two tracked flows (one from each end) is dropped
     with NO_IMAGE, each flow is reset with two RSTs and a halt alert, and its later packets
-    are CLOSED. Untracked data takes NO_IMAGE with a halt alert of flow id FFFF_FFFF and no
-    RST. Counters 31, 3, 4, 5 and 59 agree. A good load clears the halt, and the reset flow
+    are CLOSED. A connection without payload opens and closes as usual. Untracked data takes
+    NO_IMAGE with a halt alert of flow id FFFF_FFFF and no RST. Counters 31, 3, 4, 5 and 59 agree. A good load clears the halt, and the reset flow
     reconnects and is scanned."""
 
     load_at_bring_up = False
@@ -200,6 +212,13 @@ class NoImageAfterResetTest(HaltTest):
             if item.outcome.reason != RSN_CLOSED:
                 raise TestFailure(f"model gives {frames.REASON_NAMES[item.outcome.reason]} for a "
                                   f"packet of a flow reset while halted")
+
+        # a flow without payload opens and closes as usual
+        quiet = Connection("10.96.2.1", "10.96.2.2", 46602, 80, ingress=(6, 7), rng=rng)
+        await self.send(quiet.handshake() + quiet.close())
+        await self.drain()
+        if any(item.outcome.action != "forward" for item in self.env.scoreboard.outcomes[-6:]):
+            raise TestFailure("model does not forward a connection without payload while halted")
 
         # untracked: four established flows fill a bucket and a fifth finds no way
         flows = aimed(model, 5, one_bucket(), rng, net=97)
@@ -316,12 +335,16 @@ class LoadErrorInterruptTest(HaltTest):
         loaded = self.stage()
         fault = row_fault(ERROR_ROW)
         bench.dram.read_if.faults.append(fault)
+        watch = LoadWatch(bench)
         await bench.write(regs.CMD, regs.CMD_LOAD)
         reads = 0
         while True:
             interrupt = await bench.read(regs.INT_STATUS)
             status = await bench.read(regs.STATUS)
             reads += 1
+            if not status & regs.STATUS_LOAD_BUSY and watch.outstanding:
+                raise TestFailure(f"STATUS.load_busy clear with {watch.outstanding} loader bursts "
+                                  f"outstanding")
             if interrupt & regs.INT_LOAD_ERROR:
                 if status & regs.STATUS_LOAD_BUSY:
                     raise TestFailure(f"STATUS {status:#x} with load busy read after INT_STATUS "
@@ -335,8 +358,11 @@ class LoadErrorInterruptTest(HaltTest):
                 break
             if reads > 20000:
                 raise TestFailure("the load is still busy after 20,000 polls")
+        watch.task.cancel()
         if not fault.hits:
             raise TestFailure(f"the load never read row {ERROR_ROW}")
+        if not watch.pauses:
+            raise TestFailure(f"no pause before the error on row {ERROR_ROW} ended the load")
         if not status & regs.STATUS_LOAD_ERROR or not int(dut.irq.value):
             raise TestFailure(f"STATUS {status:#x} or irq without the load error")
         model.image_load_failed(in_pause=True)
@@ -347,10 +373,14 @@ class LoadErrorInterruptTest(HaltTest):
         await bench.write(regs.INT_STATUS, regs.INT_LOAD_ERROR)
         second = row_fault(ERROR_ROW)
         bench.dram.read_if.faults.append(second)
+        watch = LoadWatch(bench)
         await bench.write(regs.CMD, regs.CMD_LOAD)
         await RisingEdge(dut.irq)
-        risen = bench.cycle
+        risen, outstanding = bench.cycle, watch.outstanding
         await bench.write(regs.CMD, regs.CMD_LOAD)
+        watch.task.cancel()
+        if outstanding:
+            raise TestFailure(f"irq rose with {outstanding} bursts of the failed load outstanding")
         self.logger.info(f"reload written {bench.cycle - risen} cycles after irq rose")
         if not second.hits:
             raise TestFailure(f"the second load never read row {ERROR_ROW}")
