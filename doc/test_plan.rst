@@ -393,13 +393,15 @@ Top-level tests
        packets of its flow ``CLOSED``, a flow opened while halted reset at its
        first data, and both flows scanned again after a good load (D12)
    * - ``test_halt.NoImageAfterResetTest``
-     - data before any image load: two tracked flows (data from either end)
-       dropped with ``NO_IMAGE``, two RSTs each with the sequence numbers the
-       test kept, one halt alert each with generation 0 and no unused bit
-       set, later packets ``CLOSED``; untracked data with a halt alert of
-       flow id FFFF_FFFF and no RST; counter 31 equal to the halt alerts
-       sent plus lost, counter 5 unchanged; a good load clears the halt and
-       the reset flow reconnects and is scanned
+     - data before any image load with every ``CLASS_HOST`` bit set: two
+       tracked flows (data from either end) dropped with ``NO_IMAGE``, two
+       RSTs each with the sequence numbers the test kept, one halt alert
+       each with generation 0 and no unused bit set, later packets
+       ``CLOSED``, a connection without payload forwarded whole; untracked
+       data with a halt alert of flow id FFFF_FFFF and no RST; counter 31
+       equal to the halt alerts sent plus lost, counter 5 unchanged; a
+       good load clears the halt and the reset flow reconnects and is
+       scanned
    * - ``test_halt.LoadErrorBeforePauseTest``
      - SLVERR on transition row 100 of a 4,096-state image, before the
        pause would rise: no pause, load error, scanning not halted, and the

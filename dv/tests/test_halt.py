@@ -180,10 +180,12 @@ class NoImageAfterResetTest(HaltTest):
     """Reset leaves scanning halted. Data of two tracked flows (one from each end) is dropped
     with NO_IMAGE, each flow is reset with two RSTs and a halt alert, and its later packets
     are CLOSED. A connection without payload opens and closes as usual. Untracked data takes
-    NO_IMAGE with a halt alert of flow id FFFF_FFFF and no RST. Counters 31, 3, 4, 5 and 59 agree. A good load clears the halt, and the reset flow
-    reconnects and is scanned."""
+    NO_IMAGE with a halt alert of flow id FFFF_FFFF and no RST. Counters 31, 3, 4, 5 and 59
+    agree. Every CLASS_HOST bit is written, and NO_IMAGE is dropped all the same. A good load
+    clears the halt, and the reset flow reconnects and is scanned."""
 
     load_at_bring_up = False
+    class_host = 0xFFFFFF       # bit 23 lies past the register's field
 
     async def body(self):
         bench = self.bench
