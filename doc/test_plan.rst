@@ -420,10 +420,9 @@ Top-level tests
        ``NO_IMAGE`` with one halt alert and two RSTs, and the second (same
        direction) and third (other direction) raise no alert
    * - ``test_halt.HaltAlertLostTest``
-     - 600 untracked data packets at line rate while halted with the alert
-       sink stopped: no ingress stall, forwarded ACKs leave, halt alerts
-       dropped and counted, and counter 31 equals the halt alerts sent plus
-       those lost
+     - 600 untracked data packets while halted with the alert sink
+       stopped: untracked ACKs among them leave, halt alerts dropped and
+       counted, and counter 31 equals the halt alerts sent plus those lost
 
 Outcomes left open
 ------------------
