@@ -2,7 +2,7 @@ import random
 
 import cocotb
 import pyuvm
-from cocotb.triggers import ClockCycles, FallingEdge, RisingEdge
+from cocotb.triggers import ClockCycles, FallingEdge
 
 from model import dfa as dfa_model
 from model import frames, ndp
@@ -375,7 +375,12 @@ class LoadErrorInterruptTest(HaltTest):
         bench.dram.read_if.faults.append(second)
         watch = LoadWatch(bench)
         await bench.write(regs.CMD, regs.CMD_LOAD)
-        await RisingEdge(dut.irq)
+        for _ in range(50000):
+            await FallingEdge(dut.clk)
+            if int(dut.irq.value):
+                break
+        else:
+            raise TestFailure("no load-error interrupt within 50,000 cycles of the second load")
         risen, outstanding = bench.cycle, watch.outstanding
         await bench.write(regs.CMD, regs.CMD_LOAD)
         watch.task.cancel()
