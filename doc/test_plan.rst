@@ -398,10 +398,10 @@ Top-level tests
        RSTs each with the sequence numbers the test kept, one halt alert
        each with generation 0 and no unused bit set, later packets
        ``CLOSED``, a connection without payload forwarded whole; untracked
-       data with a halt alert of flow id FFFF_FFFF and no RST; counter 31
-       equal to the halt alerts sent plus lost, counter 5 unchanged; a
-       good load clears the halt and the reset flow reconnects and is
-       scanned
+       data from the lower end with a halt alert of flow id FFFF_FFFF and
+       no RST; counter 31 equal to the halt alerts sent plus lost, counter
+       5 unchanged; a good load clears the halt and the reset flow
+       reconnects and is scanned
    * - ``test_halt.LoadErrorBeforePauseTest``
      - SLVERR on transition row 100 of a 4,096-state image, before the
        pause would rise: no pause, load error, scanning not halted, and the
@@ -423,6 +423,9 @@ Top-level tests
      - 600 untracked data packets while halted with the alert sink
        stopped: untracked ACKs among them leave, halt alerts dropped and
        counted, and counter 31 equals the halt alerts sent plus those lost
+   * - ``test_halt.UntrackedHaltDirectionTest``
+     - untracked data from both ends while halted: each halt alert carries
+       its segment's direction bit and ingress port and flow id FFFF_FFFF
 
 Outcomes left open
 ------------------

@@ -170,6 +170,17 @@ class HaltTest(NdpTest):
     def counter_deltas(self, before, after):
         return [late - early for early, late in zip(before, after)]
 
+    async def untracked_flow(self, rng, network):
+        """Four established flows fill one bucket, so a fifth of it is untracked; its client
+        is the lower endpoint."""
+        flows = aimed(self.bench.model, 5, one_bucket(), rng, net=network)
+        for connection in flows[:4]:
+            await self.send(connection.handshake())
+        await self.drain()
+        await self.send(flows[4].handshake())
+        await self.drain()
+        return flows[4]
+
 
 # DATA BEFORE ANY IMAGE
 
@@ -220,16 +231,10 @@ class NoImageAfterResetTest(HaltTest):
         if any(item.outcome.action != "forward" for item in self.env.scoreboard.outcomes[-6:]):
             raise TestFailure("model does not forward a connection without payload while halted")
 
-        # untracked: four established flows fill a bucket and a fifth finds no way
-        flows = aimed(model, 5, one_bucket(), rng, net=97)
-        for connection in flows[:4]:
-            await self.send(connection.handshake())
-        await self.drain()
-        untracked = flows[4]
-        await self.send(untracked.handshake())
-        await self.drain()
+        # untracked data from the lower end
+        untracked = await self.untracked_flow(rng, 97)
         await self.send([(untracked.data(0, b"untracked while halted"), untracked.port_of(0)),
-                         (untracked.data(1, b"untracked reply"), untracked.port_of(1))])
+                         (untracked.data(0, b"untracked again"), untracked.port_of(0))])
         await self.drain()
         untracked_outcomes = [item.outcome for item in self.env.scoreboard.outcomes[-2:]]
         if any(outcome.tracked or outcome.reason != RSN_NO_IMAGE for outcome in untracked_outcomes):
@@ -480,8 +485,9 @@ class HaltedRefusedJobsTest(HaltTest):
         if delta[CNT_NO_IMAGE] != 1 or delta[ndp.CNT_ALERT] != 1:
             raise TestFailure(f"counter 31 moved by {delta[CNT_NO_IMAGE]} and counter 3 by "
                               f"{delta[ndp.CNT_ALERT]}, expected 1 and 1")
-        chosen = [item.chosen for item in self.env.scoreboard.outcomes[-2:]]
-        self.logger.info(f"packets after the reset verdict: {chosen} (None is a drop)")
+        refused = {frames.REASON_NAMES[reason]: delta[ndp.CNT_DROP_BASE + reason]
+                   for reason in (RSN_BLOCKED, RSN_RESET_FLOW, RSN_CLOSED)}
+        self.logger.info(f"drops while halted, the first four packets included: {refused}")
 
         # a good image, then the flow reconnects
         await bench.load_image(self.rules_file)
@@ -507,11 +513,7 @@ class HaltAlertLostTest(HaltTest):
         bench = self.bench
         dut = cocotb.top
         rng = random.Random(self.seed + 101)
-        flows = aimed(bench.model, 5, one_bucket(), rng, net=101)
-        for connection in flows[:4]:
-            await self.send(connection.handshake())
-        await self.drain()
-        untracked = flows[4]
+        untracked = await self.untracked_flow(rng, 101)
         self.before = await bench.counters()
 
         def stopped():
@@ -550,5 +552,26 @@ class HaltAlertLostTest(HaltTest):
         if sent != seen or sent + lost != delta[CNT_NO_IMAGE]:
             raise TestFailure(f"halt alerts sent {sent} and lost {lost}, seen {seen}, counter 31 "
                               f"{delta[CNT_NO_IMAGE]}")
+        for alert in self.halt_alerts():
+            self.check_halt_alert(alert, ndp.UNTRACKED_FLOW_ID)
+
+
+@pyuvm.test()
+class UntrackedHaltDirectionTest(HaltTest):
+    """Untracked data from both ends while halted: each halt alert carries its segment's
+    direction bit and ingress port, and flow id FFFF_FFFF."""
+
+    load_at_bring_up = False
+
+    async def body(self):
+        rng = random.Random(self.seed + 102)
+        untracked = await self.untracked_flow(rng, 102)
+        await self.send([(untracked.data(0, b"from the lower end"), untracked.port_of(0)),
+                         (untracked.data(1, b"from the upper end"), untracked.port_of(1))])
+        await self.drain()
+        seen = sorted((alert.dir, alert.port) for alert in self.halt_alerts())
+        wanted = [(0, untracked.port_of(0)), (1, untracked.port_of(1))]
+        if seen != wanted:
+            raise TestFailure(f"halt alerts of (direction, port) {seen}, expected {wanted}")
         for alert in self.halt_alerts():
             self.check_halt_alert(alert, ndp.UNTRACKED_FLOW_ID)
