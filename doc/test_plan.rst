@@ -420,12 +420,18 @@ Top-level tests
        ``NO_IMAGE`` with one halt alert and two RSTs, and the second (same
        direction) and third (other direction) raise no alert
    * - ``test_halt.HaltAlertLostTest``
-     - 600 untracked data packets while halted with the alert sink
+     - 200 untracked data packets while halted with the alert sink
        stopped: untracked ACKs among them leave, halt alerts dropped and
        counted, and counter 31 equals the halt alerts sent plus those lost
    * - ``test_halt.UntrackedHaltDirectionTest``
      - untracked data from both ends while halted: each halt alert carries
        its segment's direction bit and ingress port and flow id FFFF_FFFF
+   * - ``test_halt.HaltedResetBurstTest``
+     - before any load, 48 established flows (IPv4, IPv6, VLAN-tagged) and
+       8 picked up midstream send data back to back under egress
+       backpressure: each flow reset with two RSTs and one halt alert, no
+       restart alert for the picked-up flows, no RST lost while the reset
+       requests wait for egress
 
 Outcomes left open
 ------------------

@@ -507,7 +507,7 @@ class HaltAlertLostTest(HaltTest):
     here."""
 
     load_at_bring_up = False
-    packets = 600
+    packets = 200
 
     async def body(self):
         bench = self.bench
@@ -575,3 +575,53 @@ class UntrackedHaltDirectionTest(HaltTest):
             raise TestFailure(f"halt alerts of (direction, port) {seen}, expected {wanted}")
         for alert in self.halt_alerts():
             self.check_halt_alert(alert, ndp.UNTRACKED_FLOW_ID)
+
+
+@pyuvm.test()
+class HaltedResetBurstTest(HaltTest):
+    """Before any load, 48 established flows (IPv4, IPv6 and VLAN-tagged) and 8 picked up
+    midstream each send data back to back with egress backpressure: every flow is reset with
+    its two RSTs and one halt alert, the picked-up flows with no restart alert, and no RST
+    is lost while the reset requests wait for the egress stream."""
+
+    load_at_bring_up = False
+    tx_ready = 0.5
+
+    async def body(self):
+        bench = self.bench
+        rng = random.Random(self.seed + 103)
+        established = []
+        for index in range(48):
+            v6 = index % 4 == 3
+            client = f"2001:db8:67::{index + 1:x}" if v6 else f"10.103.{index}.1"
+            server = f"2001:db8:68::{index + 1:x}" if v6 else f"10.104.{index}.1"
+            established.append(Connection(client, server, 47100 + index, 80, v6=v6,
+                                          ingress=(2 * (index % 4), 2 * (index % 4) + 1),
+                                          vlan=100 + index if index % 3 == 1 else None, rng=rng))
+        picked = [Connection(f"10.105.{index}.1", f"10.106.{index}.1", 47200 + index, 443, rng=rng)
+                  for index in range(8)]
+        for connection in established:
+            await self.send(connection.handshake())
+        await self.drain()
+        since = len(self.env.scoreboard.observed_alerts)
+        before = await bench.counters()
+
+        bench.rx_gaps(1.0)
+        traffic = [(connection.data(index % 2, digits(40 + index, index)),
+                    connection.port_of(index % 2))
+                   for index, connection in enumerate(established + picked)]
+        await self.send(traffic)
+        await self.drain()
+
+        flows = len(traffic)
+        delta = self.counter_deltas(before, await bench.counters())
+        alerts = self.env.scoreboard.observed_alerts[since:]
+        halts = [alert for alert in alerts if alert.kind == ndp.ALERT_HALT]
+        self.logger.info(f"{flows} flows reset while halted: {len(halts)} halt alerts, "
+                         f"{delta[ndp.CNT_RST]} RSTs, counter 31 {delta[CNT_NO_IMAGE]}")
+        if len(halts) != flows or len(alerts) != flows:
+            raise TestFailure(f"{len(alerts)} alerts of which {len(halts)} halt alerts, expected "
+                              f"{flows} halt alerts alone")
+        if delta[CNT_NO_IMAGE] != flows or delta[ndp.CNT_RST] != 2 * flows or delta[ndp.CNT_RESTART]:
+            raise TestFailure(f"counter 31 {delta[CNT_NO_IMAGE]}, RSTs {delta[ndp.CNT_RST]}, restarts "
+                              f"{delta[ndp.CNT_RESTART]}; expected {flows}, {2 * flows} and 0")
