@@ -611,14 +611,19 @@ class Model:
         self._count(outcome)
 
     def _free_closed(self, flow, outcome, direction):
-        # the head at N was marked by the job and may re-enter before the reset-flow write
-        marked = None
-        side = flow.held[direction]
-        if getattr(outcome, "reset", False) and side and side[0].span[0] == flow.tcp[direction].nxt:
-            marked = side[0]
+        # The head at N was marked by the job, and each segment it releases in turn, and so
+        # on along a gapless chain, may be accepted before the reset-flow write.
+        marked = []
+        if getattr(outcome, "reset", False):
+            end = flow.tcp[direction].nxt
+            for held in flow.held[direction]:
+                if held.span[0] != end:
+                    break
+                marked.append(held)
+                end = held.span[1]
         for side in flow.held:
             for held in side:
-                reasons = CLOSE_FREE_REASONS + ((RSN_RESET_FLOW,) if held is marked else ())
+                reasons = CLOSE_FREE_REASONS + ((RSN_RESET_FLOW,) if held in marked else ())
                 self._settle_drop(held.outcome, reasons)
                 outcome.released.append(held.outcome)
             side.clear()
