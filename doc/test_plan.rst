@@ -432,6 +432,10 @@ Top-level tests
        backpressure: each flow reset with two RSTs and one halt alert, no
        restart alert for the picked-up flows, no RST lost while the reset
        requests wait for egress
+   * - ``test_halt.HaltedHeldSegmentsTest``
+     - before any load, two segments held behind a gap: the gap filler is
+       dropped with ``NO_IMAGE`` with two RSTs and one halt alert, and the
+       held segments are freed with their cells and no alert
 
 Outcomes left open
 ------------------
@@ -474,7 +478,9 @@ finding one choice per free outcome that explains every counter.
      - dropped with ``OOO_TABLE`` or ``OOO_POOL``
    * - a held segment freed when its flow closes
      - dropped with ``CLOSED`` or ``OOO_TABLE``, and also ``RESET_FLOW``
-       for the head that a reset verdict's own job marked for release
+       for the head that a reset verdict's own job marked for release and
+       for each segment behind it with no gap, which that head releases in
+       turn
    * - a segment of a direction whose released segments have not re-entered
      - counted in counter 57 or not
    * - an error response on a read burst

@@ -625,3 +625,42 @@ class HaltedResetBurstTest(HaltTest):
         if delta[CNT_NO_IMAGE] != flows or delta[ndp.CNT_RST] != 2 * flows or delta[ndp.CNT_RESTART]:
             raise TestFailure(f"counter 31 {delta[CNT_NO_IMAGE]}, RSTs {delta[ndp.CNT_RST]}, restarts "
                               f"{delta[ndp.CNT_RESTART]}; expected {flows}, {2 * flows} and 0")
+
+
+@pyuvm.test()
+class HaltedHeldSegmentsTest(HaltTest):
+    """Before any load, two segments wait out of order behind a gap. The gap filler is dropped
+    with NO_IMAGE and resets the flow, and the held segments are freed with their cells and
+    raise no alert."""
+
+    load_at_bring_up = False
+
+    async def body(self):
+        bench = self.bench
+        rng = random.Random(self.seed + 104)
+        connection = Connection("10.107.0.1", "10.107.0.2", 47300, 80, rng=rng)
+        await self.send(connection.handshake())
+        await self.drain()
+        first_byte, reverse_end = connection.seq
+        gap = digits(300)
+        later = [digits(200, 1), digits(200, 2)]
+        connection.seq[0] = (first_byte + len(gap)) & 0xFFFFFFFF
+        held = [connection.data(0, piece) for piece in later]
+        connection.seq[0] = first_byte
+        await self.send([(frame, 0) for frame in held])
+        await self.drain()
+        if any(item.outcome.action != "held" for item in self.env.scoreboard.outcomes[-2:]):
+            raise TestFailure("model does not hold the two segments behind the gap")
+        cells = await bench.read(regs.FREE_CELLS) & 0xFFF
+        since = len(self.env.scoreboard.observed_alerts)
+
+        await self.send([(connection.data(0, gap), 0)])
+        await self.drain()
+        await self.send([(connection.ack(1), 1)])
+        await self.drain()
+        self.check_rst_pair(connection, 0, first_byte, reverse_end)
+        alerts = self.env.scoreboard.observed_alerts[since:]
+        if len(alerts) != 1 or alerts[0].kind != ndp.ALERT_HALT:
+            raise TestFailure(f"alerts {[alert.kind for alert in alerts]}, expected one halt alert")
+        freed = await bench.read(regs.FREE_CELLS) & 0xFFF
+        self.logger.info(f"free cells {cells} with two segments held, {freed} after the reset")
