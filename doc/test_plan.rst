@@ -436,6 +436,12 @@ Top-level tests
      - before any load, two segments held behind a gap: the gap filler is
        dropped with ``NO_IMAGE`` with two RSTs and one halt alert, and the
        held segments are freed with their cells and no alert
+   * - ``test_halt.LoadWhileHaltedTest``
+     - before any load, data of one flow dropped with ``NO_IMAGE``; a
+       4,096-state image is then loaded and data of three flows opened
+       while halted, sent once the pause has begun, waits through it and
+       is scanned with the new image, each direction restarting with a
+       restart alert
 
 Outcomes left open
 ------------------

@@ -664,3 +664,57 @@ class HaltedHeldSegmentsTest(HaltTest):
             raise TestFailure(f"alerts {[alert.kind for alert in alerts]}, expected one halt alert")
         freed = await bench.read(regs.FREE_CELLS) & 0xFFF
         self.logger.info(f"free cells {cells} with two segments held, {freed} after the reset")
+
+
+@pyuvm.test()
+class LoadWhileHaltedTest(HaltTest):
+    """Before any load, one flow's data is dropped with NO_IMAGE. A 4,096-state image is then
+    loaded, and data of three flows opened while halted is sent once the pause has begun: it
+    waits through the pause and is scanned with the new image, each direction restarting from
+    generation 0."""
+
+    load_at_bring_up = False
+
+    async def body(self):
+        bench = self.bench
+        dut = cocotb.top
+        model = bench.model
+        rng = random.Random(self.seed + 105)
+        connections = [Connection(f"10.108.{index}.1", f"10.108.{index}.2", 47400 + index, 80, rng=rng)
+                       for index in range(4)]
+        for connection in connections:
+            await self.send(connection.handshake())
+        await self.drain()
+        await self.send([(connections[0].data(0, b"dropped while halted"), 0)])
+        await self.drain()
+
+        # the model scans with the new image from here on
+        loaded = self.stage("rules_basic.txt")
+        model.image_loaded(loaded)
+        bench.dfa = loaded
+        watch = LoadWatch(bench)
+        await bench.write(regs.CMD, regs.CMD_LOAD)
+        for _ in range(20000):
+            await FallingEdge(dut.clk)
+            if int(dut.tab.pause_req.value):
+                break
+        else:
+            raise TestFailure("no pause within 20,000 cycles of the load command")
+        paused_at = bench.cycle
+        traffic = []
+        for connection in connections[1:]:
+            traffic += [(connection.data(0, b"an attack during the pause"), 0), (connection.ack(1), 1)]
+        await self.send(traffic)
+        status = await bench.wait_status_clear(regs.STATUS_LOAD_BUSY, limit=50000)
+        watch.task.cancel()
+        if status & regs.STATUS_LOAD_ERROR or status & regs.STATUS_SCAN_HALTED or \
+                not status & regs.STATUS_IMAGE_VALID:
+            raise TestFailure(f"STATUS {status:#x} after a good load from the halted state")
+        if await bench.read(regs.GENERATION) != 1:
+            raise TestFailure("GENERATION did not advance to 1")
+        await self.drain()
+        if not watch.pauses:
+            raise TestFailure("the pause request never fell")
+        first, last = watch.pauses[0]
+        sent = [item.sent_cycle for item in self.env.scoreboard.outcomes[-len(traffic):]]
+        self.logger.info(f"pause {first}..{last}, data sent at cycles {sent[::2]} from {paused_at}")
