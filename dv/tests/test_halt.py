@@ -147,7 +147,7 @@ class HaltTest(NdpTest):
         with their egress port."""
         ends = set(connection.tcp_port)
         found = []
-        for frame, tdest, tuser, cycle in self.env.scoreboard.egress_frames:
+        for frame, _, tuser, _ in self.env.scoreboard.egress_frames:
             segment = frames.decode(frame).segment
             if segment is not None and segment.has(frames.TCP_RST) and \
                     {segment.sport, segment.dport} == ends:
@@ -198,7 +198,6 @@ class NoImageAfterResetTest(HaltTest):
 
     async def body(self):
         bench = self.bench
-        model = bench.model
         rng = random.Random(self.seed + 90)
         since = len(self.env.scoreboard.observed_alerts)
         before = await bench.counters()
@@ -290,12 +289,12 @@ class LoadErrorBeforePauseTest(HaltTest):
     and generation, a signature across two segments included."""
 
     async def body(self):
-        bench = self.bench
         rng = random.Random(self.seed + 98)
         connection = Connection("10.98.0.1", "10.98.0.2", 46800, 80, rng=rng)
         await self.send(connection.handshake() + [(connection.data(0, b"before the load att"), 0),
                                                   (connection.ack(1), 1)])
         await self.drain()
+
         # the small tables may be written into the bank not in use, rows only in a pause
         watch = await self.failed_load(EARLY_ROW, in_pause=False)
         self.logger.info(f"{watch.writes} table writes before the error")
