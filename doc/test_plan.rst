@@ -442,6 +442,11 @@ Top-level tests
        while halted, sent once the pause has begun, waits through it and
        is scanned with the new image, each direction restarting with a
        restart alert
+   * - ``test_halt.LastRowErrorTest``
+     - DECERR on the burst of the last transition row, read during the
+       pause: scanning is halted although every other row was written,
+       data is dropped with ``NO_IMAGE``, and after a good load the flow
+       reconnects and is scanned
 
 Outcomes left open
 ------------------

@@ -3,6 +3,7 @@ import random
 import cocotb
 import pyuvm
 from cocotb.triggers import ClockCycles, FallingEdge
+from cocotbext.axi import AxiResp
 
 from model import dfa as dfa_model
 from model import frames, ndp
@@ -25,10 +26,11 @@ def digits(size, offset=0):
     return bytes(DIGITS[(offset + index) % 10] for index in range(size))
 
 
-def row_fault(row):
-    """SLVERR on the loader's read burst that carries transition row `row`."""
+def row_fault(row, resp=AxiResp.SLVERR):
+    """An error response on the loader's read burst that carries transition row `row`."""
     address = IMAGE_BASE + 64 * (dfa_model.IMG_ROW_BASE + row)
-    return Fault(lambda ident, start, beats: ident == LOADER_ID and start <= address < start + 64 * beats)
+    return Fault(lambda ident, start, beats: ident == LOADER_ID and start <= address < start + 64 * beats,
+                 resp=resp)
 
 
 class LoadWatch:
@@ -102,11 +104,12 @@ class HaltTest(NdpTest):
         loaded.source_rules = dfa.rules
         return loaded
 
-    async def failed_load(self, row, in_pause):
-        """A load whose read of transition row `row` gets SLVERR; returns the watch of it."""
+    async def failed_load(self, row, in_pause, resp=AxiResp.SLVERR):
+        """A load whose read of transition row `row` gets an error response; returns the watch
+        of it."""
         bench = self.bench
         self.stage()
-        fault = row_fault(row)
+        fault = row_fault(row, resp)
         bench.dram.read_if.faults.append(fault)
         generation = await bench.read(regs.GENERATION)
         start_state = await bench.read(regs.START_STATE)
@@ -717,3 +720,26 @@ class LoadWhileHaltedTest(HaltTest):
         first, last = watch.pauses[0]
         sent = [item.sent_cycle for item in self.env.scoreboard.outcomes[-len(traffic):]]
         self.logger.info(f"pause {first}..{last}, data sent at cycles {sent[::2]} from {paused_at}")
+
+
+@pyuvm.test()
+class LastRowErrorTest(HaltTest):
+    """DECERR on the burst of the last transition row, read during the pause: every other row
+    is written and the load still halts scanning. Data is then dropped with NO_IMAGE, and
+    after a good load the flow reconnects and is scanned."""
+
+    async def body(self):
+        bench = self.bench
+        rng = random.Random(self.seed + 106)
+        connection = Connection("10.109.0.1", "10.109.0.2", 47500, 80, rng=rng)
+        await self.send(connection.handshake() + [(connection.data(0, b"attack before"), 0),
+                                                  (connection.ack(1), 1)])
+        await self.drain()
+        await self.failed_load(dfa_model.STATES - 1, in_pause=True, resp=AxiResp.DECERR)
+        await self.expect_status(True, "after an error on the last row")
+        await self.send([(connection.data(0, b"attack while halted"), 0)])
+        await self.drain()
+        await bench.load_image(self.rules_file)
+        connection.seq = [rng.getrandbits(32), rng.getrandbits(32)]
+        await self.send(connection.handshake() + [(connection.data(0, b"attack after"), 0),
+                                                  (connection.ack(1), 1)])
