@@ -15,9 +15,9 @@ module ndp_regs_loader
     ndp_tab_if.loader tab,
 
     output logic               busy,
-    output logic               tables_written,  // first row write of a load
-    output logic               done,
-    output logic               error,
+    output logic               done,         // last busy cycle of a load that swapped
+    output logic               error,        // last busy cycle of a load that failed
+    output logic               scan_halted,
     output logic [  GEN_W-1:0] generation,
     output logic [STATE_W-1:0] start_state
 );
@@ -49,7 +49,7 @@ module ndp_regs_loader
   logic        [    BEAT_W-1:0] reserved;  // staging entries promised to requested beats
   logic                         header_seen;
   logic                         header_ok;
-  logic                         rows_written;
+  logic                         active;
 
   // HEADER FIELDS
   logic        [          31:0] hdr_magic;
@@ -87,7 +87,11 @@ module ndp_regs_loader
   logic        [          11:0] index;
   logic        [          11:0] index_end;  // last index of the current table
 
-  assign busy = (state != LD_IDLE);
+  // The done and error pulses follow the return to idle by a cycle, and busy
+  // covers them, so the status and interrupt bits are set at the edge at
+  // which busy falls and a new load can never meet a late pulse.
+  assign active = (state != LD_IDLE);
+  assign busy = active || done || error;
 
   // READ ISSUE
   // Bursts stop at 4 KB pages and are only issued when the staging buffer
@@ -156,7 +160,7 @@ module ndp_regs_loader
   // READ DATA
   // Beats are registered with their error check before any count sees them,
   // because the read data comes from the arbiter's slice with its fan-out.
-  assign axi.rready = busy;
+  assign axi.rready = active;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -227,11 +231,29 @@ module ndp_regs_loader
     end
   end
 
+  // SCAN HALTED
+  // An error counts as during the pause when the loader sees it (a cycle after
+  // its R handshake) while pause_req is high, beats of bursts issued before the
+  // pause included. The pause then falls at the next edge, where scan halts.
+  // An error seen in the cycle whose edge would raise pause_req gives no pause.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      scan_halted <= 1'b1;
+    end else if (state == LD_SWAP) begin
+      scan_halted <= 1'b0;
+    end else if ((state == LD_RUN) && tab.pause_req && beat_error) begin
+      scan_halted <= 1'b1;
+    end
+  end
+
   // TABLE WRITES
-  assign tab.swap   = (state == LD_SWAP);
-  assign write_go   = (state == LD_RUN) && header_ok && stage_valid && (!row_phase || tab.paused);
+  // No row is written in the cycle an error is seen, because the pause falls
+  // at its edge and the write would reach the copies after it.
+  assign tab.swap = (state == LD_SWAP);
+  assign write_go = (state == LD_RUN) && header_ok && stage_valid && (!row_phase || tab.paused) &&
+                    !beat_error;
   assign last_write = write_go && (written == limit - BEAT_W'(2));
-  assign stage_pop  = write_go || (state == LD_DRAIN);
+  assign stage_pop = write_go || (state == LD_DRAIN);
 
   always_comb begin
     unique case (sel)
@@ -265,29 +287,26 @@ module ndp_regs_loader
   // LOAD SEQUENCE
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      state          <= LD_IDLE;
-      next_addr      <= '0;
-      issued         <= '0;
-      received       <= '0;
-      limit          <= '0;
-      written        <= '0;
-      reserved       <= '0;
-      header_seen    <= 1'b0;
-      header_ok      <= 1'b0;
-      hdr_check      <= 1'b0;
-      rows_written   <= 1'b0;
-      sel            <= TW_CMAP;
-      index          <= '0;
-      tables_written <= 1'b0;
-      done           <= 1'b0;
-      error          <= 1'b0;
-      generation     <= '0;
-      start_state    <= '0;
+      state       <= LD_IDLE;
+      next_addr   <= '0;
+      issued      <= '0;
+      received    <= '0;
+      limit       <= '0;
+      written     <= '0;
+      reserved    <= '0;
+      header_seen <= 1'b0;
+      header_ok   <= 1'b0;
+      hdr_check   <= 1'b0;
+      sel         <= TW_CMAP;
+      index       <= '0;
+      done        <= 1'b0;
+      error       <= 1'b0;
+      generation  <= '0;
+      start_state <= '0;
     end else begin
-      tables_written <= write_go && row_phase && !rows_written;
-      done           <= 1'b0;
-      error          <= 1'b0;
-      hdr_check      <= beat_header;
+      done      <= 1'b0;
+      error     <= 1'b0;
+      hdr_check <= beat_header;
 
       if (issue) begin
         next_addr <= next_addr + (AXI_ADDR_W'(burst_len_q) << BEAT_SHIFT);
@@ -306,8 +325,7 @@ module ndp_regs_loader
                 - (write_go ? BEAT_W'(1) : '0);
 
       if (write_go) begin
-        written      <= written + BEAT_W'(1);
-        rows_written <= rows_written || row_phase;
+        written <= written + BEAT_W'(1);
         if (index == index_end) begin
           index <= '0;
           sel   <= tab_sel_e'(sel + 3'd1);
@@ -319,18 +337,17 @@ module ndp_regs_loader
       unique case (state)
         LD_IDLE: begin
           if (start) begin
-            state        <= LD_RUN;
-            next_addr    <= {image_beat, BEAT_SHIFT'(0)};
-            issued       <= '0;
-            received     <= '0;
-            limit        <= MIN_BEATS;
-            written      <= '0;
-            reserved     <= '0;
-            header_seen  <= 1'b0;
-            header_ok    <= 1'b0;
-            rows_written <= 1'b0;
-            sel          <= TW_CMAP;
-            index        <= '0;
+            state       <= LD_RUN;
+            next_addr   <= {image_beat, BEAT_SHIFT'(0)};
+            issued      <= '0;
+            received    <= '0;
+            limit       <= MIN_BEATS;
+            written     <= '0;
+            reserved    <= '0;
+            header_seen <= 1'b0;
+            header_ok   <= 1'b0;
+            sel         <= TW_CMAP;
+            index       <= '0;
           end
         end
 
