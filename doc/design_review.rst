@@ -418,10 +418,10 @@ Rows D1 to D12 are what it could show.
      - A transition row read returns SLVERR during the pause, and the engines
        resume on a table that is half new.
      - critical
-     - Not changed: the pause ends with the rows partly written and
-       ``STATUS.image_valid`` clear, and software must load again. Listed in
-       the known issues.
-     - ``test_races.SwapRowErrorTest``.
+     - Scanning halts at the edge at which the pause falls, and data jobs
+       are then reset as by a reset rule with ``NO_IMAGE`` until a load
+       writes every row (rows D15 to D36).
+     - ``test_races.SwapRowErrorTest``, ``test_halt.LastRowErrorTest``.
 
 Review of the order rule for filled entries and of the swap error
 -----------------------------------------------------------------
@@ -442,7 +442,7 @@ rule. For the swap error they found that traffic before the first load, the
 abandoned packet of a failed pause, held segments, the moment scanning
 resumes, an immediate reload and the counters hold under the final version,
 and that it forwards no unscanned byte and has no hang. The swap error's
-RTL is not built yet, so its rows name no test.
+rows name the tests written once its RTL was built.
 
 .. list-table::
    :header-rows: 1
@@ -478,26 +478,26 @@ RTL is not built yet, so its rows name no test.
      - major
      - No held pause and no retry. An error during the pause sets the scan
        halted state described in the specification.
-     - Planned with row D12.
+     - ``test_races.SwapRowErrorTest``, ``test_halt.LastRowErrorTest``.
    * - D16
      - A second load that fails at its header resumes the engines on the
        rows the first failed load left.
      - major
      - Scan halted is sticky and only a load that wrote every row clears it.
-     - Planned with row D12.
+     - ``test_halt.LoadErrorInterruptTest``.
    * - D17
      - ``STATUS.load_busy`` falls while bursts of the failed load are still
        outstanding, and a load started at once takes their beats.
      - minor
      - ``load_busy`` falls after the outstanding beats are discarded.
-     - Planned with row D12.
+     - ``test_halt.LoadErrorInterruptTest`` and the register checker's drained-busy rule.
    * - D18
      - Retrying a late burst costs about 104 cycles, so two retries exceed
        the 4,300-cycle pause.
      - minor
      - No retry. The pause budget applies to loads without an error
        response.
-     - Planned with row D12.
+     - ``test_targets`` swap tests (error-free pause), ``test_halt.LastRowErrorTest``.
    * - D19
      - Segments accepted by the TCP stage while scanning is halted and then
        dropped leave stale record CRCs and a moved sequence, so their
@@ -507,7 +507,7 @@ RTL is not built yet, so its rows name no test.
      - While scan is halted a data job is decided as if a reset rule had
        matched at its first byte, so the flow is reset at both ends and
        keeps no state from unscanned segments.
-     - Planned with row D12.
+     - ``test_races.SwapRowErrorTest``, ``test_halt.NoImageAfterResetTest``.
    * - D20
      - The interrupt of a failed load comes while ``load_busy`` is still set,
        so a handler that reloads at once is ignored and the block stays
@@ -515,7 +515,7 @@ RTL is not built yet, so its rows name no test.
      - major
      - ``load_error`` and its interrupt are set in the cycle ``load_busy``
        falls.
-     - Planned with row D12.
+     - ``test_halt.LoadErrorInterruptTest``.
    * - D21
      - A flow's entry is evicted to the write-back buffer and merged back
        while its untracked packet is queued. A merge that is not counted as a
@@ -528,13 +528,13 @@ RTL is not built yet, so its rows name no test.
        before the first load is scanned on RAM that was never written.
      - major
      - Reset sets scan halted.
-     - Planned with row D12.
+     - ``test_halt.NoImageAfterResetTest``, ``test_regs.RegisterAccessTest``.
    * - D23
      - The new reason code's number, counters and ``CLASS_HOST`` width were
        not given.
      - minor
      - ``NO_IMAGE`` is reason 23, always dropped, with drop counter 31.
-     - Planned with row D12.
+     - ``test_halt.NoImageAfterResetTest`` (every ``CLASS_HOST`` bit set).
    * - D24
      - Open orderings: when scan halted rises against the pause, which of
        ``BLOCKED``, ``RESET_FLOW`` and ``NO_IMAGE`` wins, and whether a later
@@ -542,26 +542,26 @@ RTL is not built yet, so its rows name no test.
      - minor
      - Scan halted rises at the edge the pause falls, ``BLOCKED`` and
        ``RESET_FLOW`` come first, and every pause stops the engines.
-     - Planned with row D12.
+     - ``test_halt.HaltedRefusedJobsTest``, ``test_halt.LoadWhileHaltedTest``.
    * - D25
      - Marking a halted job's alert with a reserved rule id takes a rule
        id that images may use, so a real match and a halt look alike.
      - major
      - A halt alert of its own type (3), with the fields of the restart
        alert. Rule ids 0 to 1,023 stay with images.
-     - Planned with row D12.
+     - ``test_halt.NoImageAfterResetTest``.
    * - D26
      - An untracked data job while scanning is halted had two outcomes in
        the note.
      - minor
      - ``NO_IMAGE``, no RST and one halt alert.
-     - Planned with row D12.
+     - ``test_halt.NoImageAfterResetTest``, ``test_halt.UntrackedHaltDirectionTest``.
    * - D27
      - A blocked direction's job before its block point had no outcome
        while scanning is halted.
      - minor
      - It is dropped with ``BLOCKED`` (row D28).
-     - Planned with row D12.
+     - ``test_halt.HaltedRefusedJobsTest``.
    * - D28
      - A direction is blocked after a clean segment S1. A retransmission
        of S1 with other bytes lies wholly before the block point, so the
@@ -569,20 +569,20 @@ RTL is not built yet, so its rows name no test.
        the current design, halted or not.
      - major
      - Every job of a blocked direction with payload or a FIN is dropped
-       with ``BLOCKED``. Not built yet; listed in the known issues.
-     - Planned.
+       with ``BLOCKED``.
+     - ``test_blocked.ForgedRetransTest``, ``test_blocked.RandomBlockedTest``.
    * - D29
      - The alerts of a halted job were open: a restart alert for an old
        generation, and alerts of later jobs of a reset flow.
      - minor
      - Exactly one halt alert per ``NO_IMAGE`` verdict and no other
        alert. ``BLOCKED``, ``RESET_FLOW`` and ``CLOSED`` raise none.
-     - Planned with row D12.
+     - ``test_halt.HaltedRefusedJobsTest``, ``test_halt.HaltedResetBurstTest``.
    * - D30
      - Flow id 0 in an untracked halt alert names a real flow.
      - minor
      - Untracked halt alerts carry flow id 32'hFFFF_FFFF.
-     - Planned with row D12.
+     - ``test_halt.UntrackedHaltDirectionTest``.
    * - D31
      - After a block, a reset rule or ``NO_IMAGE``, a new connection on
        the same tuple keeps the blocked state, so all its data takes
@@ -591,35 +591,35 @@ RTL is not built yet, so its rows name no test.
      - A new connection sets ``scan_reset``, and the next job of each
        direction resets the whole scan part, the blocked state included,
        before the blocked rule is applied.
-     - Planned with row D12.
+     - ``test_blocked.ResetReconnectTest``, ``test_blocked.BlockedFinTest``.
    * - D32
      - Under row D28 a clean segment before the block point that was lost
        downstream is not delivered again.
      - minor
      - Accepted and stated as a limit of the specification.
-     - Planned with row D12.
+     - ``test_blocked.ForgedRetransTest`` (the limit is stated in the specification).
    * - D33
      - An error response in the cycle in which the pause would rise had
        no outcome.
      - minor
      - It stops the load with no pause.
-     - Planned with row D12.
+     - ``test_halt.LoadErrorBeforePauseTest`` (row 100, well before the pause) and the register checker's rule; no test puts the error in the very cycle.
    * - D34
      - Clearing the blocked state in the TCP update of a new connection
        adds a second writer to the scan part's single-port bank.
      - minor
      - The clear goes through ``scan_reset`` (row D31).
-     - Planned with row D12.
+     - ``test_blocked.ResetReconnectTest``.
    * - D35
      - After a block rule alone the flow stays established, so a new SYN
        takes ``SYN_EST`` and the tuple stays blocked.
      - minor
      - Accepted and stated as a limit: the blocked state ends with a
        close or when the flow ages out.
-     - Planned with row D12.
+     - ``test_blocked.BlockThenSynTest``.
    * - D36
      - ``STATUS.image_valid`` could read 1 while scanning is halted, when
        an error comes before the first row write of a pause.
      - minor
      - ``image_valid`` reads as the inverse of the halted state.
-     - Planned with row D12.
+     - ``test_halt`` status checks after each load, ``test_races.SwapRowErrorTest``.
