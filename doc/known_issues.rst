@@ -2,26 +2,12 @@ Known issues
 ============
 
 Each line gives an open item and its reason. Every feature of the
-requirements is built. What remains are faults found by review that are not
-fixed yet, gaps in verification, timing, CI time and the limits of the
+requirements is built. What remains are ordering costs found by review,
+gaps in verification, timing and layout, CI time and the limits of the
 specification.
 
-Open faults
------------
-
-* A load that ends with an error response during the swap pause leaves the
-  rows partly written, and scanning resumes on them until software loads an
-  image again (review row D12, ``test_races.SwapRowErrorTest`` fails). The
-  fix (a scan halted state in which data jobs are reset as by a reset rule,
-  rows D15 to D36) has passed its design review and is not built yet.
-* A job of a blocked direction that lies wholly before the block point is
-  forwarded unscanned, so a retransmission of a clean segment with other
-  bytes leaves unverified (review row D28). The reviewed fix drops every
-  payload or FIN job of a blocked direction with ``BLOCKED`` and is not built
-  yet. No test shows the case.
-* A reconnection on the tuple of a blocked flow keeps the blocked state once
-  the row D28 fix is built, unless the new connection's scan reset clears it
-  (row D31, part of the same fix).
+Open ordering costs
+-------------------
 
 * While untracked jobs are queued on a pseudo-direction, every flow
   installed into a cache set of that pseudo-direction has its first job wait
@@ -45,6 +31,12 @@ Verification gaps
   passes the owner proof at this depth. No unbounded proof was found: PDR
   did not converge in eight minutes and k-induction needs invariants of the
   queue pipeline that are not written.
+* No test puts a load's error response in the very cycle in which its
+  pause would rise. The register checker's rule for it was never seen to
+  fire on a planted fault.
+* A ``NO_IMAGE`` retransmission blocks its direction, where a reset rule
+  matched in a rescan stores nothing. Both close the flow, so no later
+  packet sees the difference, and no test compares the two.
 * The out-of-order release proof and the pin proof are bounded at depth 7
   (one hold, its gap filler and the release). The pin proof lets operations
   reach only the watched set and one other, with no table clear.
@@ -150,6 +142,16 @@ Limits of the specification
 * The hold timeout runs per direction from its last release, so a segment
   deep in a list that keeps moving can stay held longer than
   ``TIMEOUT_HOLD`` ticks.
+* Every segment with payload or a FIN of a blocked direction is dropped,
+  so a clean segment before the block point that was lost downstream is not
+  delivered again (review row D32).
+* After a block rule alone the flow stays established, so a new SYN on its
+  tuple takes ``SYN_EST`` and the tuple stays blocked until the flow closes
+  or ages out (review row D35).
+* While scanning is halted after a failed load, every data packet resets
+  its flow with two RSTs, so egress can need about twice the line rate and
+  ingress is back-pressured. The 4,300-cycle pause bound holds only for
+  loads without an error response.
 * Software keeps the idle timeout plus one sweep pass under 2^16 ticks, or
   a dead flow is seen at the same idle time on every visit and never
   retired (review row D6).
