@@ -25,7 +25,8 @@ Top-level tests
      - register access in the first cycle after reset, table clear, image
        load, enable
    * - ``test_startup.BadImageTest``
-     - a bad image header sets the load error and writes no table
+     - a bad image header sets the load error, writes no table and leaves
+       scanning halted as reset left it
    * - ``test_startup.EnableMidFrameTest``
      - enable cleared and set in mid-frame acts at frame boundaries (L2)
    * - ``test_startup.EnableMidFrameAllPortsTest``
@@ -38,9 +39,10 @@ Top-level tests
        a register read in the first cycle, table clear, image load and checked
        traffic (L2)
    * - ``test_startup.LoadErrorResponseTest``
-     - SLVERR on the image header and on a transition row: load error, its
-       interrupt, no table write after the header error, generation and start
-       state kept, and the old rules still scanning
+     - SLVERR on the image header and on a transition row, both before the
+       pause: load error, its interrupt, no table write after the header
+       error, generation and start state kept, scanning not halted, and the
+       old rules still scanning
    * - ``test_regs.RegisterAccessTest``
      - a write in the first cycle after reset, every register's reset value,
        every RW field written and read back with its reserved bits 0, RO
@@ -222,6 +224,53 @@ Top-level tests
    * - ``test_retrans.RandomRetransTest``
      - random resends over four flows, some altered or running past N, with
        partial ACKs that free record slots out of sequence order
+   * - ``test_blocked.ForgedRetransTest``
+     - after a block match in mid-stream, resends of two earlier clean
+       segments, with their own bytes, with an alert, drop or reset
+       signature in their place and coalesced, and a resend of the blocking
+       segment are all ``BLOCKED``, none leaves and none raises an alert. A
+       resend covering no whole record is ``OVERLAP``, and the reverse
+       direction and its own resend are scanned as before (D28)
+   * - ``test_blocked.BlockedPureAckTest``
+     - pure ACKs of a blocked direction at N, below N and with a new window
+       are forwarded, its data is ``BLOCKED``, and the reverse direction
+       keeps its alerts
+   * - ``test_blocked.BlockedFinTest``
+     - a FIN with data after the block, a FIN on the blocking segment and
+       their resent FINs are ``BLOCKED``. The close still completes, and a
+       new connection on the tuple with numbers before the old block point
+       is forwarded and scanned (D31)
+   * - ``test_blocked.ResetReconnectTest``
+     - a reset rule closes the flow, then a new connection on the tuple
+       with numbers before the old block point is forwarded both ways and
+       its signatures raise their alerts (D31)
+   * - ``test_blocked.BlockThenSynTest``
+     - after a block rule alone, a new SYN and SYN-ACK are ``SYN_EST`` and
+       data stays ``BLOCKED``. An exact RST of the blocked direction is
+       forwarded and closes the flow, and the next connection is scanned
+       (D35)
+   * - ``test_blocked.BlockedRstDataTest``
+     - an exact RST with payload of a blocked direction is ``BLOCKED`` but
+       still closes the flow, and the tuple reconnects and is scanned
+   * - ``test_blocked.BlockedAfterLoadTest``
+     - after an image load a blocked direction's resend and data are
+       ``BLOCKED`` and its pure ACK forwarded, none with a restart alert,
+       while the reverse direction restarts with one (counter 5)
+   * - ``test_blocked.HeldAfterBlockTest``
+     - segments held behind a gap whose filler blocks the direction, one
+       with a FIN, are ``BLOCKED`` when released. A held exact RST behind a
+       held segment is forwarded on its release and closes the flow, and
+       the tuple reconnects and is scanned
+   * - ``test_blocked.BlockedRefillTest``
+     - twelve blocked flows of one cache set, evicted and refilled on every
+       pass: resends before the block point and later data stay
+       ``BLOCKED``, pure ACKs and the reverse direction are forwarded
+   * - ``test_blocked.RandomBlockedTest``
+     - twelve flows (large build: 24) with block matches early in a share of
+       them, partial ACKs, window updates and resends before and after the
+       block points, exact, altered or coalesced, against the model. Every
+       tuple then reconnects. The test fails unless at least five resends
+       on each side of a block point are ``BLOCKED``
    * - ``test_swap.SwapPauseCachedTest``
      - an image load of 4,096 states under cached IMIX at line rate, the pause
        measured from the rise to the fall of ``tab.pause_req`` against 4,300
@@ -384,9 +433,67 @@ Top-level tests
        egress sink stopped: each resolves wholly with the old table or wholly
        as a restart with the new one, no alert twice (D11)
    * - ``test_races.SwapRowErrorTest``
-     - SLVERR on transition row 2,000 during the pause with a packet in
-       scan: load error and interrupt, every job decided within the pause
-       bound, nothing forwarded until a good image is loaded (D12)
+     - SLVERR on transition row 2,000 during the pause with an 8,000-byte
+       packet in scan: load error and interrupt, scanning halted with
+       generation and start state kept, the packet dropped with
+       ``NO_IMAGE`` after the pause with two RSTs and a halt alert, later
+       packets of its flow ``CLOSED``, a flow opened while halted reset at its
+       first data, and both flows scanned again after a good load (D12)
+   * - ``test_halt.NoImageAfterResetTest``
+     - data before any image load with every ``CLASS_HOST`` bit set: two
+       tracked flows (data from either end) dropped with ``NO_IMAGE``, two
+       RSTs each with the sequence numbers the test kept, one halt alert
+       each with generation 0 and no unused bit set, later packets
+       ``CLOSED``, a connection without payload forwarded whole; untracked
+       data from the lower end with a halt alert of flow id FFFF_FFFF and
+       no RST; counter 31 equal to the halt alerts sent plus lost, counter
+       5 unchanged; a good load clears the halt and the reset flow
+       reconnects and is scanned
+   * - ``test_halt.LoadErrorBeforePauseTest``
+     - SLVERR on transition row 100 of a 4,096-state image, before the
+       pause would rise: no pause, load error, scanning not halted, and the
+       old rules and generation still scan, a signature across two segments
+       included
+   * - ``test_halt.LoadErrorInterruptTest``
+     - a load with an error in the pause polled by INT_STATUS then STATUS:
+       the load error never shows while load busy is still set after it, and
+       load busy never clears without the load error; a second failing
+       load's interrupt starts a reload at once, which is taken, ends the
+       halt and restarts a stored flow with the new image
+   * - ``test_halt.HaltedRefusedJobsTest``
+     - while halted, a direction blocked by a rule gives ``BLOCKED`` and a
+       flow reset by a rule gives ``CLOSED``, neither with an alert; of
+       three packets sent back to back on one flow, the first is
+       ``NO_IMAGE`` with one halt alert and two RSTs, and the second (same
+       direction) and third (other direction) raise no alert
+   * - ``test_halt.HaltAlertLostTest``
+     - 200 untracked data packets while halted with the alert sink
+       stopped: untracked ACKs among them leave, halt alerts dropped and
+       counted, and counter 31 equals the halt alerts sent plus those lost
+   * - ``test_halt.UntrackedHaltDirectionTest``
+     - untracked data from both ends while halted: each halt alert carries
+       its segment's direction bit and ingress port and flow id FFFF_FFFF
+   * - ``test_halt.HaltedResetBurstTest``
+     - before any load, 48 established flows (IPv4, IPv6, VLAN-tagged) and
+       8 picked up midstream send data back to back under egress
+       backpressure: each flow reset with two RSTs and one halt alert, no
+       restart alert for the picked-up flows, no RST lost while the reset
+       requests wait for egress
+   * - ``test_halt.HaltedHeldSegmentsTest``
+     - before any load, two segments held behind a gap: the gap filler is
+       dropped with ``NO_IMAGE`` with two RSTs and one halt alert, and the
+       held segments are freed with their cells and no alert
+   * - ``test_halt.LoadWhileHaltedTest``
+     - before any load, data of one flow dropped with ``NO_IMAGE``; a
+       4,096-state image is then loaded and data of three flows opened
+       while halted, sent once the pause has begun, waits through it and
+       is scanned with the new image, each direction restarting with a
+       restart alert
+   * - ``test_halt.LastRowErrorTest``
+     - DECERR on the burst of the last transition row, read during the
+       pause: scanning is halted although every other row was written,
+       data is dropped with ``NO_IMAGE``, and after a good load the flow
+       reconnects and is scanned
 
 Outcomes left open
 ------------------
@@ -406,7 +513,8 @@ finding one choice per free outcome that explains every counter.
    * - a packet of a flow after its reset verdict, until the flow is quiet
      - ``CLOSED``, or its own class; a verdict of the reverse direction
        forwarded or dropped with ``RESET_FLOW``, one of the reset
-       direction dropped with ``RESET_FLOW`` or ``BLOCKED``. The packets
+       direction dropped with ``RESET_FLOW``, or with ``BLOCKED`` when it
+       carries payload or a FIN. The packets
        that met the closed flow are the last ones in arrival order, so a
        packet that arrived before one that left was not ``CLOSED``
    * - a reconnecting SYN on a closed flow while packets of the old
@@ -429,7 +537,9 @@ finding one choice per free outcome that explains every counter.
      - dropped with ``OOO_TABLE`` or ``OOO_POOL``
    * - a held segment freed when its flow closes
      - dropped with ``CLOSED`` or ``OOO_TABLE``, and also ``RESET_FLOW``
-       for the head that a reset verdict's own job marked for release
+       for the head that a reset verdict's own job marked for release and
+       for each segment behind it with no gap, which that head releases in
+       turn
    * - a segment of a direction whose released segments have not re-entered
      - counted in counter 57 or not
    * - an error response on a read burst
