@@ -92,7 +92,7 @@ def read_run(home):
         problems.append("no commit recorded for the synthesized RTL")
 
     if not (logs / "6_report.json").exists():
-        stages = sorted(path.stem for path in logs.glob("*.log"))
+        stages = sorted(path.stem for path in logs.glob("[0-9]*.log"))
         last = stages[-1] if stages else "none"
         drc = ""
         if (logs / "5_2_route.json").exists():
