@@ -152,6 +152,9 @@ Limits of the specification
   its flow with two RSTs, so egress can need about twice the line rate and
   ingress is back-pressured. The 4,300-cycle pause bound holds only for
   loads without an error response.
+* An honoured RST is forwarded with its payload, which is never scanned,
+  because the TCP rules give an RST no data job. A receiver that delivers
+  RST data gets bytes that were not scanned. No test covers it.
 * Software keeps the idle timeout plus one sweep pass under 2^16 ticks, or
   a dead flow is seen at the same idle time on every visit and never
   retired (review row D6).
