@@ -160,6 +160,7 @@
 #define NDP_RSN_RULE            20u
 #define NDP_RSN_BLOCKED         21u
 #define NDP_RSN_RESET_FLOW      22u
+#define NDP_RSN_NO_IMAGE        23u
 
 /* Counter indices */
 #define NDP_CNT_RX_FRAMES       0u
