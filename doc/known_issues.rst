@@ -37,6 +37,14 @@ Verification gaps
 * A ``NO_IMAGE`` retransmission blocks its direction, where a reset rule
   matched in a rescan stores nothing. Both close the flow, so no later
   packet sees the difference, and no test compares the two.
+* No test sends traffic across the edge at which a failing load's pause
+  falls, because the model cannot tell on which side of it a job is
+  decided. ``test_halt.HaltedRefusedJobsTest`` accepts ``BLOCKED``,
+  ``RESET_FLOW`` or ``CLOSED`` for the packets behind a ``NO_IMAGE`` one,
+  as the outcome depends on when the reset-flow command lands.
+* No test loads egress with two RSTs per minimum-size frame at the line
+  rate while scanning is halted, and ``test_halt.HaltAlertLostTest`` sends
+  its packets to one full bucket, so they miss one at a time.
 * The out-of-order release proof and the pin proof are bounded at depth 7
   (one hold, its gap filler and the release). The pin proof lets operations
   reach only the watched set and one other, with no table clear.
