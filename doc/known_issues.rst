@@ -37,6 +37,14 @@ Verification gaps
 * A ``NO_IMAGE`` retransmission blocks its direction, where a reset rule
   matched in a rescan stores nothing. Both close the flow, so no later
   packet sees the difference, and no test compares the two.
+* No test sends traffic across the edge at which a failing load's pause
+  falls, because the model cannot tell on which side of it a job is
+  decided. ``test_halt.HaltedRefusedJobsTest`` accepts ``BLOCKED``,
+  ``RESET_FLOW`` or ``CLOSED`` for the packets behind a ``NO_IMAGE`` one,
+  as the outcome depends on when the reset-flow command lands.
+* No test loads egress with two RSTs per minimum-size frame at the line
+  rate while scanning is halted, and ``test_halt.HaltAlertLostTest`` sends
+  its packets to one full bucket, so they miss one at a time.
 * The out-of-order release proof and the pin proof are bounded at depth 7
   (one hold, its gap filler and the release). The pin proof lets operations
   reach only the watched set and one other, with no table clear.
@@ -152,6 +160,9 @@ Limits of the specification
   its flow with two RSTs, so egress can need about twice the line rate and
   ingress is back-pressured. The 4,300-cycle pause bound holds only for
   loads without an error response.
+* An honoured RST is forwarded with its payload, which is never scanned,
+  because the TCP rules give an RST no data job. A receiver that delivers
+  RST data gets bytes that were not scanned. No test covers it.
 * Software keeps the idle timeout plus one sweep pass under 2^16 ticks, or
   a dead flow is seen at the same idle time on every visit and never
   retired (review row D6).
