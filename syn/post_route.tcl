@@ -33,7 +33,7 @@ set named_paths {
     {hold_decision u_disp.u_ooo.s2_dir* u_disp.u_ooo.dir_purge*}
   }
   ndp_act {
-    {rst_end_fifo u_act.u_rst.u_ends.*rd_ptr* u_act.u_rst.part_q*}
+    {rst_end_fifo u_act.u_rst.u_ends.*rd_ptr* u_act.u_rst.seq_*_q*}
   }
   ndp_scan {
     {dfa_loop u_scan.*u_rows.* u_scan.*u_rows.*/addr_in*}
