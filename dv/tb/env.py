@@ -26,6 +26,26 @@ OOO_DIRECTIONS = 16 if SMALL else 64
 CASES = os.path.join(os.path.dirname(os.path.dirname(os.path.abspath(__file__))), "tests", "cases")
 
 IMAGE_BASE = 0x0010_0000
+
+
+def full_size_dfa(rules_file):
+    """A rule set's DFA padded with unreachable states to 4,096 rows, the size the pause
+    target is given for."""
+    dfa = dfa_model.build_dfa(dfa_model.load_rules(os.path.join(CASES, rules_file)))
+    while dfa.n_states < dfa_model.STATES:
+        dfa.next_state.append([dfa.start] * dfa.n_classes)
+        dfa.accept_rules.append([])
+        dfa.mlist_first.append(0)
+    return dfa
+
+
+def stage_full_image(bench, rules_file="rules_wide.txt"):
+    """A 4,096-state image written to DRAM, so the loader stages 640 rows before it pauses."""
+    dfa = full_size_dfa(rules_file)
+    bench.dram.write(IMAGE_BASE, dfa.image())
+    loaded = dfa_model.read_image(dfa.image())
+    loaded.source_rules = dfa.rules
+    return loaded
 BUCKET_BASE = 0x0100_0000
 RECORD_BASE = 0x0200_0000
 

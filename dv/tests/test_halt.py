@@ -10,9 +10,8 @@ from model import frames, ndp
 from model.frames import RSN_BLOCKED, RSN_CLOSED, RSN_NO_IMAGE, RSN_RESET_FLOW
 from tb import regs
 from tb.dram import Fault, set_pauses
-from tb.env import IMAGE_BASE, NdpTest, TestFailure
+from tb.env import IMAGE_BASE, NdpTest, TestFailure, stage_full_image
 from tb.traffic import Connection, aimed, one_bucket
-from test_races import full_size_dfa
 
 ERROR_ROW = 2000        # read during the pause, which starts once 640 rows are staged
 EARLY_ROW = 100         # read while rows are still being staged
@@ -98,11 +97,7 @@ class HaltTest(NdpTest):
 
     def stage(self, rules_file="rules_wide.txt"):
         """A 4,096-state image in DRAM, so the loader stages 640 rows before it pauses."""
-        dfa = full_size_dfa(rules_file)
-        self.bench.dram.write(IMAGE_BASE, dfa.image())
-        loaded = dfa_model.read_image(dfa.image())
-        loaded.source_rules = dfa.rules
-        return loaded
+        return stage_full_image(self.bench, rules_file)
 
     async def failed_load(self, row, in_pause, resp=AxiResp.SLVERR):
         """A load whose read of transition row `row` gets an error response; returns the watch

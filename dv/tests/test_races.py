@@ -1,6 +1,5 @@
 import copy
 import ipaddress
-import os
 from collections import Counter
 
 import cocotb
@@ -12,8 +11,8 @@ from model import frames, ndp
 from model.frames import RSN_OOO_POOL, RSN_OOO_TABLE
 from tb import regs
 from tb.dram import Fault
-from tb.env import (BUCKET_BASE, CACHE_SETS, CASES, CELLS, IMAGE_BASE, MSHRS, RECORD_BASE, SMALL,
-                    NdpTest, TestFailure)
+from tb.env import (BUCKET_BASE, CACHE_SETS, CELLS, IMAGE_BASE, MSHRS, RECORD_BASE, SMALL,
+                    NdpTest, TestFailure, stage_full_image)
 from tb.scoreboard import alert_key
 from tb.traffic import Connection
 
@@ -66,16 +65,6 @@ def in_records(bucket):
 
 def bucket_address(bucket):
     return BUCKET_BASE + 128 * bucket
-
-
-def full_size_dfa(rules_file):
-    """A rule set's DFA padded with unreachable states to 4,096 rows."""
-    dfa = dfa_model.build_dfa(dfa_model.load_rules(os.path.join(CASES, rules_file)))
-    while dfa.n_states < dfa_model.STATES:
-        dfa.next_state.append([dfa.start] * dfa.n_classes)
-        dfa.accept_rules.append([])
-        dfa.mlist_first.append(0)
-    return dfa
 
 
 class PauseWatch:
@@ -801,11 +790,7 @@ class SwapRaceTest(RaceTest):
     watchdog_cycles = 400000
 
     def stage_image(self, rules_file="rules_wide.txt"):
-        dfa = full_size_dfa(rules_file)
-        self.bench.dram.write(IMAGE_BASE, dfa.image())
-        loaded = dfa_model.read_image(dfa.image())
-        loaded.source_rules = dfa.rules
-        return loaded
+        return stage_full_image(self.bench, rules_file)
 
     async def start_load(self):
         self.watch = PauseWatch(self.bench)

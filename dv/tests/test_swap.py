@@ -1,4 +1,3 @@
-import os
 import random
 
 import cocotb
@@ -8,7 +7,7 @@ from cocotb.triggers import ClockCycles, FallingEdge
 from model import dfa as dfa_model
 from model import frames, ndp
 from tb import regs
-from tb.env import CASES, IMAGE_BASE, SMALL, NdpTest, TestFailure
+from tb.env import IMAGE_BASE, SMALL, NdpTest, TestFailure, full_size_dfa
 from tb.scoreboard import alert_key
 from tb.traffic import Connection
 
@@ -26,17 +25,6 @@ def payload(rng, size):
 def imix_size(rng):
     sizes = [size for size, weight in IMIX for _ in range(weight)]
     return rng.choice(sizes)
-
-
-def full_size_dfa(rules_file):
-    """The rule set's DFA padded with unreachable states to 4,096 rows, the size the pause
-    target is given for."""
-    dfa = dfa_model.build_dfa(dfa_model.load_rules(os.path.join(CASES, rules_file)))
-    while dfa.n_states < dfa_model.STATES:
-        dfa.next_state.append([dfa.start] * dfa.n_classes)
-        dfa.accept_rules.append([])
-        dfa.mlist_first.append(0)
-    return dfa
 
 
 class PauseMonitor:
