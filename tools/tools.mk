@@ -28,3 +28,32 @@ SIM_CHECK_TEST  ?= test_flow.HandshakeAlertCloseTest
 
 sim-check:
 	bash tools/sim_check.sh $(SIM_CHECK_BUILD) $(SIM_CHECK_TEST) $(BUILD_DIR)/sim-check
+
+# NETLIST SIMULATION
+# The small build with its RAM macros, synthesized flat at the clock of the
+# SDC, with every register in its own polarity so that its name and value
+# match the source. Poppy then runs each test against the netlist, the kit's
+# RVT cell models without timing and our views of the macros, four-state
+# from X. The script reads the results file of each run.
+GATE_SIM_BUILD ?= small
+GATE_SIM_TESTS ?= test_gate.control_outputs_known_after_reset test_flow.HandshakeAlertCloseTest
+GATE_LIB_DIR   := $(FLOW_HOME)/platforms/asap7/lib/NLDM
+GATE_CELL_LIBS := AO_RVT_SS_nldm_211120.lib.gz INVBUF_RVT_SS_nldm_220122.lib.gz \
+                  OA_RVT_SS_nldm_211120.lib.gz SEQ_RVT_SS_nldm_220123.lib \
+                  SIMPLE_RVT_SS_nldm_211120.lib.gz
+GATE_MACRO_LIBS = $(sort $(wildcard $(GATE_LIB_DIR)/fakeram*.lib $(GATE_LIB_DIR)/fakeregfile*.lib))
+GATE_SYNTH_FLAGS ?= --same-polarity --threads 4 --profile \
+  --dont-use '*x1p*_ASAP7*' --dont-use '*xp*_ASAP7*' --dont-use 'SDF*' --dont-use 'ICG*'
+
+# gate_synth_run(top, sdc, netlist, file lists): the log and the cell counts
+# go beside the netlist, and the line with the cell count and slack is shown.
+# Standard cells come first, as they set the time unit.
+gate_synth_run = $(SYNTH_TOOL) --top $(1) \
+  $(addprefix --lib $(GATE_LIB_DIR)/asap7sc7p5t_,$(GATE_CELL_LIBS)) \
+  $(addprefix --lib ,$(GATE_MACRO_LIBS)) \
+  --sdc $(2) $(GATE_SYNTH_FLAGS) --stat $(dir $(3))cells.txt -o $(3) \
+  $(addprefix -f ,$(4)) > $(dir $(3))synth.log 2>&1 && \
+  grep -h 'FLOW-040' $(dir $(3))synth.log
+
+# gate_sim_run(build, netlist, output folder, tests)
+gate_sim_run = bash tools/gate_sim.sh $(1) $(2) $(3) $(4)
