@@ -10,7 +10,7 @@ SHELL     := /bin/bash
 
 include tools/tools.mk
 
-.PHONY: all ci ci-targets lint test test-suite coverage elab synth model mutants formal formal-report formal-proofs formal-sva clean
+.PHONY: all ci ci-targets lint test test-suite coverage elab synth model mutants formal formal-report formal-proofs formal-sva gate-sim clean
 
 all: ci
 
@@ -151,6 +151,24 @@ synth:
 	@mkdir -p $(BUILD_DIR)/synth
 	$(call synth_run,ndp_top,syn/ndp_top.sdc,$(BUILD_DIR)/synth,rtl/large.f syn/macros.f)
 	@cat $(BUILD_DIR)/synth/units.txt
+
+# NETLIST SIMULATION (outside CI)
+# The small build synthesized flat, then the start-up check from X and one
+# top-level test on the netlist; the netlist is made again when a source of
+# its file lists changes. Results under build/gate-sim/.
+GATE_SIM_DIR     := $(BUILD_DIR)/gate-sim
+GATE_SIM_LISTS   := rtl/$(GATE_SIM_BUILD).f syn/macros.f
+GATE_SIM_SOURCES := $(shell grep -hv '^[+/-]' $(GATE_SIM_LISTS) 2>/dev/null)
+
+gate-sim: $(GATE_SIM_DIR)/ndp_top.v
+	$(call gate_sim_run,$(GATE_SIM_BUILD),$<,$(GATE_SIM_DIR)/runs,$(GATE_SIM_TESTS))
+
+$(GATE_SIM_DIR)/ndp_top.v: $(GATE_SIM_LISTS) $(GATE_SIM_SOURCES) syn/ndp_top.sdc
+	@mkdir -p $(GATE_SIM_DIR)
+	@rm -f $@
+	@if ! $(call gate_synth_run,ndp_top,syn/ndp_top.sdc,$@,$(GATE_SIM_LISTS)); then \
+	  tail -20 $(GATE_SIM_DIR)/synth.log; echo "netlist synthesis FAILED"; rm -f $@; exit 1; \
+	fi
 
 # PROTOCOL MODELS (outside CI)
 model:
