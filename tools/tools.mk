@@ -48,12 +48,12 @@ GATE_SYNTH_FLAGS ?= --same-polarity --threads 4 --profile \
 # gate_synth_run(top, sdc, netlist, file lists): the log and the cell counts
 # go beside the netlist, and the line with the cell count and slack is shown.
 # Standard cells come first, as they set the time unit.
-gate_synth_run = $(SYNTH_TOOL) --top $(1) \
+gate_synth_run = ( $(SYNTH_TOOL) --top $(1) \
   $(addprefix --lib $(GATE_LIB_DIR)/asap7sc7p5t_,$(GATE_CELL_LIBS)) \
   $(addprefix --lib ,$(GATE_MACRO_LIBS)) \
   --sdc $(2) $(GATE_SYNTH_FLAGS) --stat $(dir $(3))cells.txt -o $(3) \
   $(addprefix -f ,$(4)) > $(dir $(3))synth.log 2>&1 && \
-  grep -h 'FLOW-040' $(dir $(3))synth.log
+  grep -h 'FLOW-040' $(dir $(3))synth.log )
 
 # gate_sim_run(build, netlist, output folder, tests)
 gate_sim_run = bash tools/gate_sim.sh $(1) $(2) $(3) $(4)
