@@ -57,3 +57,9 @@ gate_synth_run = ( $(SYNTH_TOOL) --top $(1) \
 
 # gate_sim_run(build, netlist, output folder, tests)
 gate_sim_run = bash tools/gate_sim.sh $(1) $(2) $(3) $(4)
+
+# gate_rtl_run(build, output folder): the start-up test on the RTL, also from
+# X. Synthesis gives some registers without a reset a power-up value, so the
+# netlist alone can show a bit known that the RTL leaves at X.
+GATE_RTL_TEST ?= test_gate.control_outputs_known_after_reset
+gate_rtl_run = bash tools/sim_check.sh $(1) $(GATE_RTL_TEST) $(2)
