@@ -153,15 +153,19 @@ synth:
 	@cat $(BUILD_DIR)/synth/units.txt
 
 # NETLIST SIMULATION (outside CI)
-# The small build synthesized flat, then the start-up check from X and one
-# top-level test on the netlist; the netlist is made again when a source of
-# its file lists changes. Results under build/gate-sim/.
+# The small build synthesized flat, then the start-up check from X on the RTL
+# and on the netlist, and one top-level test on the netlist. The netlist is
+# made again when a source of its file lists changes. Results under
+# build/gate-sim/.
 GATE_SIM_DIR     := $(BUILD_DIR)/gate-sim
 GATE_SIM_LISTS   := rtl/$(GATE_SIM_BUILD).f syn/macros.f
 GATE_SIM_SOURCES := $(shell grep -hv '^[+/-]' $(GATE_SIM_LISTS) 2>/dev/null)
 
 gate-sim: $(GATE_SIM_DIR)/ndp_top.v
-	$(call gate_sim_run,$(GATE_SIM_BUILD),$<,$(GATE_SIM_DIR)/runs,$(GATE_SIM_TESTS))
+	@status=0; \
+	$(call gate_rtl_run,$(GATE_SIM_BUILD),$(GATE_SIM_DIR)/rtl) || status=1; \
+	$(call gate_sim_run,$(GATE_SIM_BUILD),$<,$(GATE_SIM_DIR)/runs,$(GATE_SIM_TESTS)) || status=1; \
+	exit $$status
 
 $(GATE_SIM_DIR)/ndp_top.v: $(GATE_SIM_LISTS) $(GATE_SIM_SOURCES) syn/ndp_top.sdc
 	@mkdir -p $(GATE_SIM_DIR)
