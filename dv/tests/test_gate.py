@@ -28,14 +28,6 @@ READY_INPUTS = (
     "m_axi_awready", "m_axi_wready", "m_axi_arready",
 )
 
-DATA_INPUTS = (
-    "s_axis_rx_tdata", "s_axis_rx_tkeep", "s_axis_rx_tlast", "s_axis_rx_tuser",
-    "s_axil_awaddr", "s_axil_awprot", "s_axil_wdata", "s_axil_wstrb",
-    "s_axil_araddr", "s_axil_arprot",
-    "m_axi_bid", "m_axi_bresp",
-    "m_axi_rid", "m_axi_rdata", "m_axi_rresp", "m_axi_rlast",
-)
-
 
 def unknown_outputs(dut):
     return [name for name in CONTROL_OUTPUTS
@@ -46,8 +38,9 @@ def unknown_outputs(dut):
 async def control_outputs_known_after_reset(dut):
     """From power-up with idle inputs, every valid, ready and irq output is 0 or 1 after reset."""
 
-    # idle inputs
-    for name in VALID_INPUTS + DATA_INPUTS:
+    # Idle inputs. The data inputs are not driven, so in four states they float
+    # and read as X, as a bus may leave them while valid is low.
+    for name in VALID_INPUTS:
         getattr(dut, name).value = 0
     for name in READY_INPUTS:
         getattr(dut, name).value = 1
