@@ -53,7 +53,7 @@ gate_synth_run = ( $(SYNTH_TOOL) --top $(1) \
   $(addprefix --lib ,$(GATE_MACRO_LIBS)) \
   --sdc $(2) $(GATE_SYNTH_FLAGS) --stat $(dir $(3))cells.txt -o $(3) \
   $(addprefix -f ,$(4)) > $(dir $(3))synth.log 2>&1 && \
-  grep -h 'FLOW-040' $(dir $(3))synth.log )
+  grep -h '^Note: \[FLOW-040\]' $(dir $(3))synth.log )
 
 # gate_sim_run(build, netlist, output folder, tests)
 gate_sim_run = bash tools/gate_sim.sh $(1) $(2) $(3) $(4)
