@@ -121,6 +121,52 @@ CI time
   the large build with the coverage counters, which slow the tests by 14%
   to 55%.
 
+Layout and equivalence
+----------------------
+
+Layout was run unit by unit with ``make pnr``, each unit tried with two or
+more floorplans or hold margins, on the RTL of the commit that
+``syn/README.rst`` names. The clock was never relaxed. Only ndp_tcp meets
+every layout figure, so the block does not yet meet the layout targets of
+the requirements. The best figure of each unit:
+
+* ndp_tcp (large build): passes. Setup and hold slack +499.1 and +22.9 ps
+  at the slow corner and +1,155.7 and +4.6 ps at the fast one, every net
+  routed, no DRC fault, and the routed netlist proved equal to the RTL.
+* ndp_parse (large): routed with no DRC fault and proved equal, but hold
+  misses by 23.9 ps at the fast corner (and 1.1 ps at the slow one),
+  because hold repair stops at its buffer limit. The 50 ps clock
+  uncertainty also applies to hold, and the macros ask 50 ps of hold.
+* ndp_pbuf (small), ndp_regs (large) and ndp_act (large): the router does
+  not close around the RAM macros (5,917, 13,536 and 8,960 faults, runs
+  stopped). The faults sit at the macros' pin edges on M4, next to the
+  supply rails of the platform's macro views. That cause was read from the
+  views, not proved. After global routing their setup slack is +45 to
+  +286 ps and hold misses by up to 14.9 ps at the fast corner.
+* ndp_scan (small build, 4 engines): the DFA loop misses setup by
+  1,317 ps after placement, because the row macros stand in columns at the
+  die edge and the wire from a macro to the first gate takes 1,175 ps. The
+  rows of a table copy must be placed beside their engines.
+* ndp_flow (large): misses setup by 1,270 ps after placement, from the
+  write-back slots to the MSHR read address, with its 335 macros in the
+  edge columns.
+* ndp_disp (large): its 17,346 ports (the interface of 20 engines) do not
+  fit the pin placer's edges at 40% utilization, so it was not placed.
+* The large build's scan unit and packet buffer were not laid out, and the
+  AXI arbiter in ndp_top was not laid out at all.
+* Equivalence of the routed netlist was proved for ndp_tcp and ndp_parse
+  only. The other units have no routed netlist.
+* The netlist simulation (``make gate-sim``) covers the small build only:
+  the start-up check from X and ``test_flow.HandshakeAlertCloseTest``. It
+  runs outside CI because the test takes 32 to 38 minutes and about 6 GB on
+  the netlist. Synthesis gives some registers without a reset a constant
+  power-up value, so those bits cannot be X in the netlist, and the target
+  also runs the start-up check on the RTL.
+* Synthesis warns of two reads that can go past an array's end, where
+  simulation gives X and the netlist any value: ``req_data[pick_slot]`` in
+  ``ndp_disp_pick`` (5 entries) and ``class_host[reason]`` in ``ndp_act``,
+  which a range check guards. Whether the first can happen was not traced.
+
 Timing
 ------
 
