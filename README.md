@@ -82,12 +82,19 @@ the host only after its verdict. Alerts leave on a 128-bit stream.
 | line and branch coverage of the design RTL, both builds merged | 98.8% of lines, 97.8% of branches, every unit over 90%, nine of nine cover properties hit, no exclusion | `make coverage` |
 | formal proofs at small sizes | seven proofs pass: packet-buffer cells (4) and the miss bound unbounded by k-induction, the dispatcher's one engine a direction and arrival order bounded at depth 23 with a cover run of what that depth reaches, the out-of-order release order and the cache pins bounded at depth 7; their SVA passes on the simulator of `tools/` in one top-level test | `make formal` |
 | one-line faults of the mutant table | 31 of 34 rows killed by their test, M31 proved equivalent, M23 and M28 waived | `make mutants` |
+| layout of ndp_tcp (large build), slow and fast corners | setup +499.1 / +1,155.7 ps, hold +22.9 / +4.6 ps, every net routed, no DRC fault, routed netlist proved equal to the RTL | `make pnr` |
+| layout of ndp_parse (large build) | routed with no DRC fault and proved equal, setup met, hold -23.9 ps at the fast corner (target: no negative slack) | `make pnr` |
+| layout of the other six units | not closed: router faults at the RAM macros (ndp_pbuf, ndp_regs, ndp_act), setup -1,317 ps on the DFA loop (ndp_scan) and -1,270 ps in ndp_flow after placement, ndp_disp not placed (17,346 ports) | `make pnr` |
+| synthesized netlist of the small build in the simulator, from X | every valid, ready and irq output known in the 500 cycles after reset; `test_flow.HandshakeAlertCloseTest` passes | `make gate-sim` |
 | large build at 400 MHz, slow corner, by the synthesis layout estimate | met with 29 ps to spare, 1,178,880 cells, 2.61 mm2 with RAM macros | `make synth` |
 | DFA table loop (ideal clocks, unbuffered) | +639 ps | `make synth` |
 
-Layout and equivalence checking have not been run. With ideal clocks and
-unbuffered nets three paths still miss (`syn/README.rst` has the figures per
-unit). `doc/known_issues.rst` lists what remains.
+The block is not at release 1.0: the layout of seven of its eight units
+does not yet meet the 400 MHz targets at both corners with every net routed
+and no DRC fault, so the routed netlists of those units could not be proved
+equal to the RTL. `syn/README.rst` gives the layout of each unit, its
+settings and the open problems, and `doc/known_issues.rst` lists what
+remains with the best figure of each unit.
 
 ## Builds
 
@@ -149,5 +156,8 @@ in `dv/tests/known_failures.txt`.
 
 `.ci/run` installs the packages the tests use and runs `make ci`.
 `make model` runs the Murphi protocol models, `make synth` the synthesis of
-the large build and `make sim-check` one top-level test on the simulator of
-`tools/`; the first two run outside CI and the last within `make formal`.
+the large build, `make pnr` the layout of each unit with its timing at both
+corners and the equivalence of its routed netlist (`make pnr UNITS=ndp_tcp`
+for one), `make gate-sim` the netlist simulation of the small build, and
+`make sim-check` one top-level test on the simulator of `tools/`. All but the
+last run outside CI; `make sim-check` runs within `make formal`.
