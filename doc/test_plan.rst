@@ -24,6 +24,13 @@ Top-level tests
    * - ``test_startup.StartupTest``
      - register access in the first cycle after reset, table clear, image
        load, enable
+   * - ``test_gate.control_outputs_known_after_reset``
+     - from X, with reset held 10 cycles and the data inputs undriven, every
+       valid, ready and irq output is 0 or 1 in each of the 500 cycles after
+       reset with no register written. It runs in the suite, on the RTL from
+       X in the simulator of ``tools/`` and on the synthesized small build
+       (``make gate-sim``), which also runs ``test_flow.HandshakeAlertCloseTest``
+       on the netlist
    * - ``test_startup.BadImageTest``
      - a bad image header sets the load error, writes no table and leaves
        scanning halted as reset left it
