@@ -170,17 +170,22 @@ the requirements. The best figure of each unit:
 Timing
 ------
 
-* The large build meets 400 MHz by the synthesis layout estimate with 29 ps
+* The large build meets 400 MHz by the synthesis layout estimate with 7 ps
   to spare (``make synth``). With ideal clocks and unbuffered wide nets
-  these paths miss: the MSHR state update of ndp_flow by 1,092 ps, the
-  out-of-order table's hold decision in ndp_disp by 508 ps (a registered
-  apply would close it but shift the table's ports by a cycle and halve its
-  rate for looked-up jobs), and the RST generator's end FIFO in ndp_act by
-  60 ps. Paths that no change touched moved by up to 200 ps between runs.
-  Layout has not been run, so no figure is confirmed.
-* The write address path of the AXI arbiter starts at the write-back
-  engine's address adder in ndp_flow and gave -37 to +164 ps over three
-  runs. Registering that address would settle it.
+  three units miss: ndp_flow by 534 ps (the resolver's RAM read address,
+  one gate into the address pins of 30 macros), ndp_disp by 389 ps (the
+  out-of-order table's pending update to its cell counts) and ndp_parse by
+  292 ps (the header walk to the region checksum tree, RTL unchanged since
+  it gave +43 ps). Paths that no change touched moved by up to 400 ps
+  between runs.
+* The timing changes to ndp_flow, ndp_disp and ndp_act were measured on
+  each unit synthesized alone, with inputs at 30% of the period. Three
+  unit paths of ndp_disp start at input ports whose real sources are
+  registers and gave -116 to +86 ps across runs.
+* The out-of-order table's update now follows its decision by a cycle, so
+  counter 57 counts a held segment a cycle later, drains skip every cycle
+  in which a held job is decided, and a hold timeout is seen a cycle later
+  and not while its flow is being updated.
 
 Limits of the specification
 ---------------------------
