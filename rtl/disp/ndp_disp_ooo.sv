@@ -69,17 +69,17 @@ module ndp_disp_ooo
   // A job that leaves the apply stage changes the table one cycle later,
   // from registers. The apply stage's own job registers hold still in that
   // cycle, since the table takes no job while its apply stage is busy.
-  logic                     pend_valid;
-  logic                     pend_insert;
-  logic                     pend_alloc;
-  logic                     pend_trims;
-  logic                     pend_mark;
-  logic                     pend_close;
-  logic  [ OOO_COUNT_W-1:0] pend_purge;
-  held_t [    OOO_SEGS-1:0] pend_list;
-  logic  [    OOO_DIRS-1:0] pend_new;  // the free direction being opened
-  logic                     pend_same_entry;
-  logic                     pend_same_set;
+  logic                pend_valid;
+  logic                pend_insert;
+  logic                pend_alloc;
+  logic                pend_trims;
+  logic                pend_mark;
+  logic                pend_close;
+  logic [OOO_COUNT_W-1:0] pend_purge;
+  held_t [OOO_SEGS-1:0] pend_list;
+  logic [OOO_DIRS-1:0] pend_new;  // the free direction being opened
+  logic                pend_same_entry;
+  logic                pend_same_set;
 
   // LOOK-UP
   // Every job is compared with the table while no earlier job is in the
@@ -91,7 +91,6 @@ module ndp_disp_ooo
   logic [    WAYS-1:0] look_ways;
   logic [OOO_DIRS-1:0] look_free;
   logic                look_needed;
-  logic [        31:0] look_end;
   logic [OOO_DIRS-1:0] look_valid;
   logic [OOO_DIRS-1:0] emptied;  // last segment leaves by release
 
@@ -127,7 +126,6 @@ module ndp_disp_ooo
   end
 
   assign look_needed = !job.pseudo && (job.hold || (|look_entry));
-  assign look_end    = job.seq + 32'(job.pay_len) + 32'(job.flags[TCP_FIN]);
 
   always_comb begin
     for (int k = 0; k < OOO_DIRS; k++) begin
@@ -151,8 +149,8 @@ module ndp_disp_ooo
   always_ff @(posedge clk) begin
     if (job_take && job_valid) begin
       s2_job   <= job;
-      s2_end   <= look_end;
-      s2_stop  <= (job.pay_len == '0) ? job.seq + 32'd1 : look_end;
+      s2_end   <= job.seq + 32'(job.pay_len) + 32'(job.flags[TCP_FIN]);
+      s2_stop  <= job.seq + 32'(job_span(job.pay_len, job.flags[TCP_FIN]));
       s2_dir   <= look_dir;
       s2_entry <= look_entry;
       s2_ways  <= look_ways;
@@ -462,14 +460,12 @@ module ndp_disp_ooo
   // that cycle. Directions of the entry in the apply stage or the apply
   // register do not time out, so no drain starts on a direction that is
   // about to change.
-  logic [  TIME_W-1:0] now_q;  // the tick as stamped and compared here
   logic [OOO_DIRS-1:0] aged;
   logic [OOO_DIRS-1:0] expired;
 
   always_ff @(posedge clk) begin
-    now_q <= now;
     for (int k = 0; k < OOO_DIRS; k++) begin
-      aged[k] <= ((now_q - dir_stamp[k]) > timeout) && !(release_take && release_pick[k]);
+      aged[k] <= ((now - dir_stamp[k]) > timeout) && !(release_take && release_pick[k]);
     end
   end
 
@@ -560,9 +556,9 @@ module ndp_disp_ooo
   always_ff @(posedge clk) begin
     for (int k = 0; k < OOO_DIRS; k++) begin
       if (release_take && release_pick[k]) begin
-        dir_stamp[k] <= now_q;
+        dir_stamp[k] <= now;
       end else if (s2_valid && !matched && s2_free[k]) begin
-        dir_stamp[k] <= now_q;
+        dir_stamp[k] <= now;
       end
     end
   end
