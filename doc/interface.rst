@@ -1445,12 +1445,10 @@ per packet to each per-entry array are:
        pipeline
      - one-read-one-write, eight directions a word
    * - out-of-order table
-     - 1 look-up of every job, a decision in the next cycle for a job that
-       is held, marks a release or closes its flow, and its update in the
-       cycle after from a register (the next job waits for the decision, so
-       such jobs take at most one every two cycles, and its look-up sees the
-       pending update); one head removed a cycle by a free, or by a release
-       in a cycle with no decision and never of the flow being updated
+     - 1 look-up of every job, and one update in the next cycle for a job
+       that is held, marks a release or closes its flow (the next job waits
+       for that cycle, so such jobs take at most one every two cycles); one
+       head removed a cycle by a release or a free, in other cycles
      - registers
    * - packet table, held segments
      - 1 job write when held, 1 job read at release

@@ -143,7 +143,7 @@ module ndp_disp_ooo_order_formal
   always_ff @(posedge clk) begin
     if (taken && take_in_order) begin
       nxt <= end_of(job);
-    end else if (dut.s2_alloc && dut.s2_free[focus]) begin
+    end else if (dut.s2_alloc && (dut.s2_index == focus)) begin
       nxt <= open_nxt;
     end
   end
@@ -154,9 +154,7 @@ module ndp_disp_ooo_order_formal
     end
   end
 
-  // The job stays in the apply stage's registers while the apply register
-  // changes the table, so it is watched in both cycles.
-  assign s2_focus = (dut.s2_valid || dut.pend_valid) && dut.s2_dir[focus];
+  assign s2_focus = dut.s2_valid && dut.s2_dir[focus];
   assign lower    = (s2_focus && s2_in_order) ? dut.s2_job.seq : nxt;
 
   // ENVIRONMENT
@@ -178,7 +176,7 @@ module ndp_disp_ooo_order_formal
     if (taken && hit_slot[focus] && !job.hold && moves_n(job) && !take_in_order) begin
       assume ((nxt - end_of(job)) < WINDOW);
     end
-    if (dut.s2_alloc && dut.s2_free[focus]) begin
+    if (dut.s2_alloc && (dut.s2_index == focus)) begin
       assume (in_window(open_nxt, dut.s2_job.seq, span_of(dut.s2_job)));
     end
   end
@@ -238,7 +236,7 @@ module ndp_disp_ooo_order_formal
       // of its slot in that cycle, and afterwards the slot holds exactly the
       // segments that were behind it
       if (dut.release_take) begin
-        assert (!(dut.drain && (|(dut.drain_pick & dut.release_pick))));
+        assert (!(dut.drain && (dut.drain_index == dut.release_index)));
       end
       if (gone_check) begin
         assert (dut.dir_count[gone_index] == gone_count - OOO_COUNT_W'(1));

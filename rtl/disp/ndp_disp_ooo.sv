@@ -54,71 +54,30 @@ module ndp_disp_ooo
     return (span == '0) ? OOO_SPAN_W'(1) : span;
   endfunction
 
-  // APPLY STAGE SIGNALS
-  logic                s2_valid;
-  job_t                s2_job;
-  logic [OOO_DIRS-1:0] s2_dir;
-  logic [OOO_DIRS-1:0] s2_entry;
-  logic [    WAYS-1:0] s2_ways;
-  logic [OOO_DIRS-1:0] s2_free;
-  logic [        31:0] s2_end;   // sequence after the job, FIN included
-  logic [        31:0] s2_stop;  // end of the job as a held segment
-  logic                s2_go;
-
-  // APPLY REGISTER
-  // A job that leaves the apply stage changes the table one cycle later,
-  // from registers. The apply stage's own job registers hold still in that
-  // cycle, since the table takes no job while its apply stage is busy.
-  logic                pend_valid;
-  logic                pend_insert;
-  logic                pend_alloc;
-  logic                pend_trims;
-  logic                pend_mark;
-  logic                pend_close;
-  logic [OOO_COUNT_W-1:0] pend_purge;
-  held_t [OOO_SEGS-1:0] pend_list;
-  logic [OOO_DIRS-1:0] pend_new;  // the free direction being opened
-  logic                pend_same_entry;
-  logic                pend_same_set;
-
   // LOOK-UP
-  // Every job is compared with the table while no earlier job is in the
-  // apply stage. A direction still being opened from the apply register is
-  // seen as open, and one whose last segment is released in this cycle is
-  // seen as gone, so the job opens a direction of its own.
+  // Every job is compared with the table while no earlier job is being
+  // applied, so it sees the directions that the earlier job opened.
   logic [OOO_DIRS-1:0] look_dir;
   logic [OOO_DIRS-1:0] look_entry;
   logic [    WAYS-1:0] look_ways;
   logic [OOO_DIRS-1:0] look_free;
   logic                look_needed;
-  logic [OOO_DIRS-1:0] look_valid;
-  logic [OOO_DIRS-1:0] emptied;  // last segment leaves by release
-
-  assign pend_same_entry = pend_alloc && (s2_job.entry == job.entry);
-  assign pend_same_set   = pend_alloc && (s2_job.entry[ENTRY_W-1:2] == job.entry[ENTRY_W-1:2]);
-
-  assign look_valid = dir_valid & ~emptied;
 
   always_comb begin
     look_ways = '0;
     for (int k = 0; k < OOO_DIRS; k++) begin
-      look_entry[k] = (look_valid[k] && (dir_entry[k] == job.entry)) ||
-                      (pend_new[k] && pend_same_entry);
-      look_dir[k]   = (look_valid[k] && (dir_entry[k] == job.entry) && (dir_side[k] == job.dir)) ||
-                      (pend_new[k] && pend_same_entry && (s2_job.dir == job.dir));
-      if (look_valid[k] && (dir_entry[k][ENTRY_W-1:2] == job.entry[ENTRY_W-1:2])) begin
+      look_entry[k] = dir_valid[k] && (dir_entry[k] == job.entry);
+      look_dir[k]   = look_entry[k] && (dir_side[k] == job.dir);
+      if (dir_valid[k] && (dir_entry[k][ENTRY_W-1:2] == job.entry[ENTRY_W-1:2])) begin
         look_ways[dir_entry[k][1:0]] = 1'b1;
       end
-    end
-    if (pend_same_set) begin
-      look_ways[s2_job.entry[1:0]] = 1'b1;
     end
   end
 
   always_comb begin
     look_free = '0;
     for (int k = OOO_DIRS - 1; k >= 0; k--) begin
-      if (!dir_valid[k] && !pend_new[k]) begin
+      if (!dir_valid[k]) begin
         look_free    = '0;
         look_free[k] = 1'b1;
       end
@@ -134,6 +93,14 @@ module ndp_disp_ooo
   end
 
   // APPLY STAGE
+  logic                s2_valid;
+  job_t                s2_job;
+  logic [OOO_DIRS-1:0] s2_dir;
+  logic [OOO_DIRS-1:0] s2_entry;
+  logic [    WAYS-1:0] s2_ways;
+  logic [OOO_DIRS-1:0] s2_free;
+  logic                s2_go;
+
   assign job_ready = !s2_valid;
 
   always_ff @(posedge clk) begin
@@ -149,8 +116,6 @@ module ndp_disp_ooo
   always_ff @(posedge clk) begin
     if (job_take && job_valid) begin
       s2_job   <= job;
-      s2_end   <= job.seq + 32'(job.pay_len) + 32'(job.flags[TCP_FIN]);
-      s2_stop  <= job.seq + 32'(job_span(job.pay_len, job.flags[TCP_FIN]));
       s2_dir   <= look_dir;
       s2_entry <= look_entry;
       s2_ways  <= look_ways;
@@ -164,42 +129,28 @@ module ndp_disp_ooo
   logic                        blocked;
   logic                        s2_wait;
   logic  [       OOO_DIRS-1:0] peer_pick;
-  logic  [                1:0] hit_state;  // valid and freeing
+  logic  [      OOO_DIR_W-1:0] peer_index;
   logic  [OOO_DIR_CELLS_W-1:0] own_cells;
   logic  [OOO_DIR_CELLS_W-1:0] peer_cells;
-  logic  [       OOO_DIRS-1:0] s2_sel;
+  logic  [      OOO_DIR_W-1:0] free_index;
+  logic  [      OOO_DIR_W-1:0] s2_index;
   held_t [       OOO_SEGS-1:0] cur_list;
   logic  [    OOO_COUNT_W-1:0] cur_count;
 
   assign matched    = |s2_dir;
-  assign s2_sel     = matched ? s2_dir : s2_free;
   assign hit_index  = OOO_DIR_W'(onehot_index(64'(s2_dir)));
+  assign free_index = OOO_DIR_W'(onehot_index(64'(s2_free)));
+  assign s2_index   = matched ? hit_index : free_index;
+  assign cur_list   = list[hit_index];
+  assign cur_count  = matched ? dir_count[hit_index] : '0;
   assign peer_pick  = s2_entry & ~s2_dir & dir_valid;
-
-  // The reads select by the one-hot registers directly, with no index
-  // between them and the table.
-  always_comb begin
-    cur_list   = '0;
-    cur_count  = '0;
-    own_cells  = '0;
-    peer_cells = '0;
-    hit_state  = '0;
-    for (int k = 0; k < OOO_DIRS; k++) begin
-      if (s2_dir[k]) begin
-        cur_list  = cur_list | list[k];
-        cur_count = cur_count | dir_count[k];
-        own_cells = own_cells | dir_cells[k];
-        hit_state = hit_state | {dir_valid[k], dir_freeing[k]};
-      end
-      if (peer_pick[k]) begin
-        peer_cells = peer_cells | dir_cells[k];
-      end
-    end
-  end
+  assign peer_index = OOO_DIR_W'(onehot_index(64'(peer_pick)));
+  assign own_cells  = matched ? dir_cells[hit_index] : '0;
+  assign peer_cells = (|peer_pick) ? dir_cells[peer_index] : '0;
 
   // A direction drained since the look-up was already being freed, so both
   // cases drop a new segment in the same way.
-  assign blocked    = matched && (!hit_state[1] || hit_state[0]);
+  assign blocked    = matched && (!dir_valid[hit_index] || dir_freeing[hit_index]);
 
   // A job of an entry whose covered heads are still being freed waits, so the
   // drain never shifts a list that the job changes in the same cycle.
@@ -223,7 +174,7 @@ module ndp_disp_ooo
   assign new_seg.handle = s2_job.handle;
   assign new_seg.cells = s2_job.cells;
   assign new_seg.rst = s2_job.flags[TCP_RST];
-  assign new_stop = s2_stop;
+  assign new_stop = new_seg.seq + 32'(new_seg.span);
   assign new_way = !s2_ways[s2_job.entry[1:0]];
   assign ways_pinned = 3'(s2_ways[0]) + 3'(s2_ways[1]) + 3'(s2_ways[2]) + 3'(s2_ways[3]);
   assign pool_sum = (OOO_POOL_W + 1)'(held_cells) + (OOO_POOL_W + 1)'(s2_job.cells);
@@ -283,7 +234,7 @@ module ndp_disp_ooo
   logic                   release_mark;
   logic                   closing;
 
-  assign job_end = s2_end;
+  assign job_end = s2_job.seq + 32'(s2_job.pay_len) + 32'(s2_job.flags[TCP_FIN]);
   assign moves   = (s2_job.pay_len != '0) || s2_job.flags[TCP_FIN];
   assign closing = s2_job.closes;
 
@@ -300,59 +251,24 @@ module ndp_disp_ooo
   assign release_mark = !s2_job.hold && !closing && matched && !blocked && moves && (|at_end);
 
   // OUTPUT NEEDS
-  // A held job may need the command register for its drop, so drains skip
-  // every cycle in which one is decided, whatever the decision.
   logic drop_new;
   logic insert;
-  logic hold_decided;
-  logic s2_apply;
-  logic s2_alloc;
 
-  assign hold_decided = s2_valid && !s2_wait && s2_job.hold && !closing;
   assign drop_new = s2_job.hold && !closing && (hold_reason != RSN_NONE);
   assign insert = s2_job.hold && !closing && (hold_reason == RSN_NONE);
   assign s2_go = s2_valid && !s2_wait && (!drop_new || cmd_free) && (!insert || hold_wr_ready);
   assign hold_wr_valid = s2_valid && !s2_wait && insert;
   assign hold_wr_job = s2_job;
-  assign s2_apply = s2_go && insert;
-  assign s2_alloc = s2_apply && !matched;
-  assign held_evt = pend_insert;
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      pend_valid  <= 1'b0;
-      pend_insert <= 1'b0;
-      pend_alloc  <= 1'b0;
-      pend_trims  <= 1'b0;
-      pend_mark   <= 1'b0;
-      pend_close  <= 1'b0;
-    end else begin
-      pend_valid  <= s2_go;
-      pend_insert <= s2_apply;
-      pend_alloc  <= s2_alloc;
-      pend_trims  <= s2_go && trims;
-      pend_mark   <= s2_go && release_mark;
-      pend_close  <= s2_go && closing;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    pend_purge <= purge_count;
-    pend_list  <= inserted;
-  end
-
-  assign pend_new = pend_alloc ? s2_free : '0;
+  assign held_evt = s2_go && insert;
 
   // DRAIN
   // Freed directions and covered heads give back one segment a cycle from the
   // head, in the cycles that the apply stage leaves the command register free.
   logic  [ OOO_DIRS-1:0] drain_pending;
   logic  [ OOO_DIRS-1:0] drain_pick;
+  logic  [OOO_DIR_W-1:0] drain_index;
   logic                  drain;
   logic                  drain_last;
-  logic                  drain_purges;  // covered heads, not a freed direction
-  logic                  drain_closed;
-  logic  [  ENTRY_W-1:0] drain_entry;
   /* verilator lint_off UNUSEDSIGNAL */
   held_t                 drain_seg;  // only its handle, cells and RST flag are needed
   /* verilator lint_on UNUSEDSIGNAL */
@@ -368,24 +284,10 @@ module ndp_disp_ooo
   end
 
   assign drain_pending = dir_freeing | dir_purging;
-  assign drain         = (|drain_pending) && cmd_free && !hold_decided;
-
-  always_comb begin
-    drain_seg    = '0;
-    drain_last   = 1'b0;
-    drain_purges = 1'b0;
-    drain_closed = 1'b0;
-    drain_entry  = '0;
-    for (int k = 0; k < OOO_DIRS; k++) begin
-      if (drain_pick[k]) begin
-        drain_seg    = drain_seg | list[k][0];
-        drain_last   = drain_last | (dir_count[k] == OOO_COUNT_W'(1));
-        drain_purges = drain_purges | dir_purging[k];
-        drain_closed = drain_closed | dir_closed[k];
-        drain_entry  = drain_entry | dir_entry[k];
-      end
-    end
-  end
+  assign drain_index   = OOO_DIR_W'(onehot_index(64'(drain_pick)));
+  assign drain         = (|drain_pending) && cmd_free && !(s2_valid && !s2_wait && drop_new);
+  assign drain_last    = dir_count[drain_index] == OOO_COUNT_W'(1);
+  assign drain_seg     = list[drain_index][0];
 
   // RELEASE
   // A job only marks its direction. The marked head leaves the table when
@@ -405,10 +307,7 @@ module ndp_disp_ooo
   logic                  reading;
   logic                  reentry_valid_q;
 
-  // The directions of an entry in the apply register are skipped for a
-  // cycle, as that register may change them.
-  assign release_ready = dir_release & dir_valid & ~dir_freeing & ~dir_purging &
-                         ~(pend_valid ? s2_entry : '0);
+  assign release_ready = dir_release & dir_valid & ~dir_freeing & ~dir_purging;
 
   always_comb begin
     release_pick = '0;
@@ -423,30 +322,19 @@ module ndp_disp_ooo
   assign release_index = OOO_DIR_W'(onehot_index(64'(release_pick)));
   assign release_take  = (|release_ready) && !s2_valid && !fetch_valid && !reading &&
                          !reentry_valid_q;
-
-  always_comb begin
-    release_seg  = '0;
-    release_last = 1'b0;
-    for (int k = 0; k < OOO_DIRS; k++) begin
-      if (release_pick[k]) begin
-        release_seg  = release_seg | list[k][0];
-        release_last = release_last | (dir_count[k] == OOO_COUNT_W'(1));
-      end
-    end
-  end
-
-  assign emptied = (release_take && release_last) ? release_pick : '0;
+  assign release_last = dir_count[release_index] == OOO_COUNT_W'(1);
+  assign release_seg = list[release_index][0];
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       dir_release <= '0;
     end else begin
       for (int k = 0; k < OOO_DIRS; k++) begin
-        if (release_take && release_pick[k]) begin
+        if (release_take && (release_index == OOO_DIR_W'(k))) begin
           dir_release[k] <= 1'b0;
-        end else if (pend_trims && s2_dir[k]) begin
-          dir_release[k] <= pend_mark;
-        end else if (pend_mark && s2_dir[k]) begin
+        end else if (s2_go && trims && (hit_index == OOO_DIR_W'(k))) begin
+          dir_release[k] <= release_mark;
+        end else if (s2_go && release_mark && (hit_index == OOO_DIR_W'(k))) begin
           dir_release[k] <= 1'b1;
         end else if (!dir_valid[k]) begin
           dir_release[k] <= 1'b0;
@@ -456,29 +344,22 @@ module ndp_disp_ooo
   end
 
   // TIMEOUT
-  // The age is compared a cycle ahead, and not for a direction stamped in
-  // that cycle. Directions of the entry in the apply stage or the apply
-  // register do not time out, so no drain starts on a direction that is
-  // about to change.
-  logic [OOO_DIRS-1:0] aged;
   logic [OOO_DIRS-1:0] expired;
-
-  always_ff @(posedge clk) begin
-    for (int k = 0; k < OOO_DIRS; k++) begin
-      aged[k] <= ((now - dir_stamp[k]) > timeout) && !(release_take && release_pick[k]);
-    end
-  end
 
   always_comb begin
     for (int k = 0; k < OOO_DIRS; k++) begin
-      expired[k] = aged[k] && dir_valid[k] && !dir_freeing[k] &&
-                   !((s2_valid || pend_valid) && s2_entry[k]);
+      expired[k] = dir_valid[k] && !dir_freeing[k] && ((now - dir_stamp[k]) > timeout);
     end
   end
 
   // TABLE UPDATE
-  // Drains, releases and the apply register touch different directions: a
-  // drain only a freed one, a release none of the entry being applied.
+  // Drains, releases and inserts touch different directions: a drain only a
+  // freed one, a release only in a cycle without an apply.
+  logic s2_apply;
+  logic s2_alloc;
+
+  assign s2_apply = s2_go && insert;
+  assign s2_alloc = s2_apply && !matched;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -490,7 +371,7 @@ module ndp_disp_ooo
       dir_cells   <= '0;
     end else begin
       for (int k = 0; k < OOO_DIRS; k++) begin
-        if (drain && drain_pick[k]) begin
+        if (drain && (drain_index == OOO_DIR_W'(k))) begin
           dir_count[k] <= dir_count[k] - OOO_COUNT_W'(1);
           dir_cells[k] <= dir_cells[k] - OOO_DIR_CELLS_W'(drain_seg.cells);
           if (dir_purging[k]) begin
@@ -500,14 +381,14 @@ module ndp_disp_ooo
             dir_valid[k]   <= 1'b0;
             dir_freeing[k] <= 1'b0;
           end
-        end else if (release_take && release_pick[k]) begin
+        end else if (release_take && (release_index == OOO_DIR_W'(k))) begin
           dir_count[k] <= dir_count[k] - OOO_COUNT_W'(1);
           dir_cells[k] <= dir_cells[k] - OOO_DIR_CELLS_W'(release_seg.cells);
           if (release_last) begin
             dir_valid[k] <= 1'b0;
           end
-        end else if (pend_insert && s2_sel[k]) begin
-          if (pend_alloc) begin
+        end else if (s2_apply && (s2_index == OOO_DIR_W'(k))) begin
+          if (s2_alloc) begin
             dir_valid[k]   <= 1'b1;
             dir_freeing[k] <= 1'b0;
             dir_closed[k]  <= 1'b0;
@@ -518,9 +399,9 @@ module ndp_disp_ooo
             dir_count[k] <= dir_count[k] + OOO_COUNT_W'(1);
             dir_cells[k] <= dir_cells[k] + OOO_DIR_CELLS_W'(s2_job.cells);
           end
-        end else if (pend_trims && s2_dir[k]) begin
-          dir_purge[k] <= pend_purge;
-        end else if (pend_close && s2_entry[k] && dir_valid[k] && !dir_freeing[k]) begin
+        end else if (s2_go && trims && (hit_index == OOO_DIR_W'(k))) begin
+          dir_purge[k] <= purge_count;
+        end else if (s2_go && closing && s2_entry[k] && dir_valid[k] && !dir_freeing[k]) begin
           dir_freeing[k] <= 1'b1;
           dir_closed[k]  <= 1'b1;
         end else if (expired[k]) begin
@@ -532,13 +413,14 @@ module ndp_disp_ooo
 
   always_ff @(posedge clk) begin
     for (int k = 0; k < OOO_DIRS; k++) begin
-      if ((drain && drain_pick[k]) || (release_take && release_pick[k])) begin
+      if ((drain && (drain_index == OOO_DIR_W'(k))) ||
+          (release_take && (release_index == OOO_DIR_W'(k)))) begin
         for (int s = 0; s < OOO_SEGS - 1; s++) begin
           list[k][s] <= list[k][s+1];
         end
-      end else if (pend_insert && s2_sel[k]) begin
-        list[k] <= pend_list;
-        if (pend_alloc) begin
+      end else if (s2_apply && (s2_index == OOO_DIR_W'(k))) begin
+        list[k] <= inserted;
+        if (s2_alloc) begin
           dir_entry[k] <= s2_job.entry;
           dir_side[k]  <= s2_job.dir;
         end
@@ -568,7 +450,7 @@ module ndp_disp_ooo
     if (!rst_n) begin
       held_cells <= '0;
     end else begin
-      held_cells <= held_cells + (pend_insert ? OOO_POOL_W'(s2_job.cells) : '0) -
+      held_cells <= held_cells + (s2_apply ? OOO_POOL_W'(s2_job.cells) : '0) -
                     (release_take ? OOO_POOL_W'(release_seg.cells) : '0) -
                     (drain ? OOO_POOL_W'(drain_seg.cells) : '0);
     end
@@ -592,7 +474,7 @@ module ndp_disp_ooo
     if (cmd_free) begin
       cmd_q        <= '0;
       cmd_q.pinned <= 1'b1;
-      if (hold_decided) begin
+      if (s2_go && drop_new) begin
         cmd_q.handle    <= s2_job.handle;
         cmd_q.frame_len <= s2_job.frame_len;
         cmd_q.cells     <= s2_job.cells;
@@ -602,14 +484,14 @@ module ndp_disp_ooo
       end else begin
         cmd_q.handle <= drain_seg.handle;
         cmd_q.cells  <= drain_seg.cells;
-        if (drain_purges) begin
+        if (dir_purging[drain_index]) begin
           cmd_q.reason <= drain_seg.rst ? RSN_RST_INEXACT : RSN_OVERLAP;
-        end else if (drain_closed) begin
+        end else if (dir_closed[drain_index]) begin
           cmd_q.reason <= RSN_CLOSED;
         end else begin
           cmd_q.reason <= RSN_OOO_TABLE;
         end
-        cmd_q.entry <= drain_entry;
+        cmd_q.entry <= dir_entry[drain_index];
       end
     end
   end
