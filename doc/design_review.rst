@@ -623,3 +623,71 @@ rows name the tests written once its RTL was built.
      - minor
      - ``image_valid`` reads as the inverse of the halted state.
      - ``test_halt`` status checks after each load, ``test_races.SwapRowErrorTest``.
+
+Review of a registered update of the out-of-order table
+--------------------------------------------------------
+
+To meet the clock, the out-of-order table's update was moved a cycle after
+its hold decision, from a register, with the next look-up seeing the
+pending update and releases and frees kept off the flow being updated. Two
+reviewers with the requirements, the specification and a note of the
+change worked cases through it after its RTL had been written. They found
+the faults below, so the change was withdrawn before release and the table
+again updates in the cycle of its decision. The hold decision's timing
+miss is listed in the known issues. The reviewers found that back-to-back
+holds of one direction, a close while a release is pending, a gap filler
+with a hold of the other direction, drops for a full table or pool and the
+ordering rules hold under the change, and that no removal waits without
+bound.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 40 8 30 17
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - D37
+     - A drain or release of a held head in the cycle its direction's job
+       is looked up, or while that job is decided, is not seen by the
+       look-up, so the job's decision covers and frees the head a second
+       time while it re-enters.
+     - critical
+     - Change withdrawn.
+     - None (withdrawn).
+   * - D38
+     - A drain that empties a direction in the look-up cycle of a held job
+       of that direction frees the slot, and the job is then written into
+       a free slot that no release, timeout or free ever reaches, so its
+       pin and cells are held for good.
+     - critical
+     - Change withdrawn.
+     - None (withdrawn).
+   * - D39
+     - The changed budget row lets frees run in a decision cycle, so a
+       timeout's free and an append can meet on one direction.
+     - critical
+     - Change withdrawn.
+     - None (withdrawn).
+   * - D40
+     - A job of another flow looked up while an update is pending checks
+       the pool, the per-set pinned ways and the last free direction
+       without that update, so both can be taken in.
+     - major
+     - Change withdrawn.
+     - None (withdrawn).
+   * - D41
+     - An expiry seen a cycle late can flag a slot that was released and
+       opened again by another flow in between, freeing its segment with
+       ``OOO_TABLE``.
+     - major
+     - Change withdrawn.
+     - None (withdrawn).
+   * - D42
+     - A reset-flow command is not ordered against the pending update, so
+       a segment classed before it can stay held in the reset flow.
+     - major
+     - Change withdrawn.
+     - None (withdrawn).
