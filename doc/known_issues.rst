@@ -15,6 +15,11 @@ Open ordering costs
   set share bits [2:0] and so one pseudo-direction. The set can fill with
   pinned ways, and a miss to it then waits until the untracked backlog is
   decided (seen while building ``test_fresh_order.MergeOrderTest``).
+* A held segment looked up in the cycle in which its direction's last held
+  segment is released can be dropped with ``OOO_TABLE`` where it should be
+  held, so its sender must send it again. It was seen when the table's
+  update timing was changed, which moved the window onto
+  ``test_ooo.RstBehindHeldTest``; no test hits it with the current timing.
 * An entry installed without a job (a dropped pickup) keeps its fresh bit
   until its flow's next job, which then waits once behind the untracked jobs
   queued before it.
@@ -182,10 +187,10 @@ Timing
   each unit synthesized alone, with inputs at 30% of the period. Three
   unit paths of ndp_disp start at input ports whose real sources are
   registers and gave -116 to +86 ps across runs.
-* The out-of-order table's update now follows its decision by a cycle, so
-  counter 57 counts a held segment a cycle later, drains skip every cycle
-  in which a held job is decided, and a hold timeout is seen a cycle later
-  and not while its flow is being updated.
+* The out-of-order table's hold decision drives the update enables of all
+  its directions in the cycle it is made. Registering the update closed the
+  path in a unit run (+240 ps), but its review found removals that the
+  look-up did not see (review rows D37 to D42), so it was withdrawn.
 
 Limits of the specification
 ---------------------------
