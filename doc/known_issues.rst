@@ -2,12 +2,13 @@ Known issues
 ============
 
 Each line gives an open item and its reason. Every feature of the
-requirements is built. What remains are ordering costs found by review,
-gaps in verification, timing and layout, CI time and the limits of the
+requirements is built. What remains are a race of the out-of-order table
+that drops a held segment, ordering costs found by review, gaps in
+verification, timing and layout, CI time and the limits of the
 specification.
 
-Open ordering costs
--------------------
+Open faults and ordering costs
+------------------------------
 
 * While untracked jobs are queued on a pseudo-direction, every flow
   installed into a cache set of that pseudo-direction has its first job wait
