@@ -176,18 +176,17 @@ the requirements. The best figure of each unit:
 Timing
 ------
 
-* The large build meets 400 MHz by the synthesis layout estimate with 7 ps
+* The large build meets 400 MHz by the synthesis layout estimate with 21 ps
   to spare (``make synth``). With ideal clocks and unbuffered wide nets
-  three units miss: ndp_flow by 534 ps (the resolver's RAM read address,
-  one gate into the address pins of 30 macros), ndp_disp by 389 ps (the
-  out-of-order table's pending update to its cell counts) and ndp_parse by
-  292 ps (the header walk to the region checksum tree, RTL unchanged since
-  it gave +43 ps). Paths that no change touched moved by up to 400 ps
-  between runs.
-* The timing changes to ndp_flow, ndp_disp and ndp_act were measured on
-  each unit synthesized alone, with inputs at 30% of the period. Three
-  unit paths of ndp_disp start at input ports whose real sources are
-  registers and gave -116 to +86 ps across runs.
+  four units miss: ndp_disp by 497 ps (the out-of-order table's hold
+  decision), ndp_flow by 284 ps (the MSHR state into the tag RAM read
+  enable; the resolver's RAM read address drives 30 macro pins from one
+  gate), ndp_act by 226 ps (the RST request FIFO to its header part) and
+  ndp_scan by 19 ps (the queue head's block point). The last two gave +82
+  and +116 ps in the run before with their RTL unchanged: paths that no
+  change touched moved by up to 400 ps between runs.
+* The timing changes to ndp_flow and ndp_act were measured on each unit
+  synthesized alone, with inputs at 30% of the period.
 * The out-of-order table's hold decision drives the update enables of all
   its directions in the cycle it is made. Registering the update closed the
   path in a unit run (+240 ps), but its review found removals that the
