@@ -59,14 +59,17 @@ the host only after its verdict. Alerts leave on a 128-bit stream.
   and generation restarts.
 - Rule actions alert, drop, block and reset (the flow is closed, later
   packets are dropped and an RST with the right sequence, acknowledgment and
-  checksums goes to each end), per-class drop and host counters, match and
+  checksums goes to each end; a blocked direction's later data and FINs are
+  all dropped, and a new connection on the tuple clears the block), per-class drop and host counters, match and
   restart alerts on the alert stream, and the egress streamer with tdest and
   tuser.
 - AXI4-Lite registers with counter snapshots and interrupts, and the image
   loader, which swaps a DFA image in under traffic: double-buffered small
   tables, rows staged before a pause of the engines at a byte boundary and
   written into every table copy at once, and the packet in progress
-  rescanned after it.
+  rescanned after it. Until a load has written every row (after reset or a
+  DRAM error during the pause) scanning is halted, and each data packet
+  resets its flow with reason `NO_IMAGE`, two RSTs and a halt alert.
 
 ## Measured results
 
