@@ -113,7 +113,7 @@ Verification gaps
 CI time
 -------
 
-* ``.ci/run`` took 2,059 s (34 min) on 8 cores with no other load, above
+* ``.ci/run`` took 1,981 s (33 min) on 8 cores with no other load, above
   the half-hour aim, after two attempts at cutting it (parallel targets and
   one build of each model, then one instrumented test run for test and
   coverage, builds on the jobserver, the longest tests first and optimized
@@ -122,8 +122,8 @@ CI time
 * About half of each test's wall time is Python scheduling in the testbench
   (per-cycle coroutines, and the DRAM model's handling of the table clear's
   bucket writes).
-* ``test_targets.ImixLineRateTest`` (651 s) and
-  ``test_races.SweepRetireRaceTest`` (660 s) take about 11 minutes each in
+* ``test_targets.ImixLineRateTest`` (678 s) and
+  ``test_races.SweepRetireRaceTest`` (652 s) take about 11 minutes each in
   the large build with the coverage counters, which slow the tests by 14%
   to 55%.
 

@@ -875,10 +875,10 @@ unless ``dv/coverage/known_misses.txt`` lists it with its figure and
 reason, in which case it is reported as a known miss. Sources annotated
 with the count of every point are written to ``build/coverage/annotated``.
 
-One ``.ci/run`` on 8 cores, with 286 test runs of both builds and the
+One ``.ci/run`` on 8 cores, with 336 test runs of both builds and the
 unit testbenches, measured the figures below with ``make coverage``. No
-exclusion was needed, every unit met the target and each of the nine cover
-properties was hit. At most eight lines a file are not hit, the most in
+exclusion was needed, every unit met the target and each of the ten cover
+properties was hit. At most ten lines a file are not hit, the most in
 ``ndp_flow_mshr_entry.sv`` and ``ndp_tcp_rules.sv``.
 
 .. list-table::
@@ -894,8 +894,8 @@ properties was hit. At most eight lines a file are not hit, the most in
      - 100.0% (143 of 143)
      - 100.0% (70 of 70)
    * - flow
-     - 98.8% (1,146 of 1,160)
-     - 98.6% (349 of 354)
+     - 98.7% (1,242 of 1,258)
+     - 98.2% (385 of 392)
    * - tcp
      - 98.1% (406 of 414)
      - 98.1% (102 of 104)
@@ -903,20 +903,20 @@ properties was hit. At most eight lines a file are not hit, the most in
      - 99.5% (566 of 569)
      - 99.0% (202 of 204)
    * - scan
-     - 98.7% (524 of 531)
-     - 97.8% (182 of 186)
+     - 99.3% (542 of 546)
+     - 98.9% (186 of 188)
    * - act
-     - 98.8% (590 of 597)
-     - 96.6% (197 of 204)
+     - 98.7% (595 of 603)
+     - 97.1% (202 of 208)
    * - regs
-     - 99.7% (380 of 381)
-     - 98.0% (96 of 98)
+     - 99.7% (379 of 380)
+     - 97.9% (94 of 96)
    * - common/top
      - 97.5% (117 of 120)
      - 92.0% (46 of 50)
    * - all
-     - 98.8% (4,469 of 4,521)
-     - 97.8% (1,394 of 1,426)
+     - 98.9% (4,587 of 4,639)
+     - 97.9% (1,437 of 1,468)
 
 Each cover property of the bound checkers, with the tests that hit it most
 in the last full run (per-test point files of ``make test``):
@@ -951,6 +951,9 @@ in the last full run (per-test point files of ``make test``):
    * - ``c_retrans_pass`` (ndp_scan engines)
      - a retransmission whose compares all pass
      - ``test_races.HeldTimeoutReleaseTest``, ``test_retrans.RandomRetransTest``
+   * - ``c_no_image`` (ndp_scan engines)
+     - a verdict decided while scanning is halted
+     - ``test_halt`` and ``test_scan_rules.scan_halted`` (unit)
    * - ``c_retrans`` (ndp_tcp)
      - a verifiable retransmission classed
      - ``test_retrans.RandomRetransTest``, ``CoalescedRetransTest``

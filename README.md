@@ -82,7 +82,7 @@ the host only after its verdict. Alerts leave on a 128-bit stream.
 | dispatch with 32 backlogged flows at the full ingress rate (large build) | every engine busy 96.8% to 99.4% of the cycles with a direction ready, up to 208 packets queued in the dispatcher | `make test` (`test_load.LoadSpreadTest`) |
 | in-order cached 1,460-byte segment, last beat in to first beat out | 1,534 cycles at the port handshakes (target: payload + 96 = 1,556) | `make test` (`test_targets.CachedLatencyTest`) |
 | table swap of 4,096 states under line-rate traffic, cycles of the pause request | 4,105 with cached IMIX and 4,108 with 30% random-tuple SYNs (large build), no drop and no ingress stall (target: 4,300) | `make test` (`test_swap.SwapPauseCachedTest`, `SwapPauseRandomSynTest`) |
-| line and branch coverage of the design RTL, both builds merged | 98.8% of lines, 97.8% of branches, every unit over 90%, nine of nine cover properties hit, no exclusion | `make coverage` |
+| line and branch coverage of the design RTL, both builds merged | 98.9% of lines, 97.9% of branches, every unit over 90%, ten of ten cover properties hit, no exclusion | `make coverage` |
 | formal proofs at small sizes | seven proofs pass: packet-buffer cells (4) and the miss bound unbounded by k-induction, the dispatcher's one engine a direction and arrival order bounded at depth 23 with a cover run of what that depth reaches, the out-of-order release order and the cache pins bounded at depth 7; their SVA passes on the simulator of `tools/` in one top-level test | `make formal` |
 | one-line faults of the mutant table | 31 of 34 rows killed by their test, M31 proved equivalent, M23 and M28 waived | `make mutants` |
 | layout of ndp_tcp (large build), slow and fast corners | setup +499.1 / +1,155.7 ps, hold +22.9 / +4.6 ps, every net routed, no DRC fault, routed netlist proved equal to the RTL | `make pnr` |
@@ -129,21 +129,20 @@ target failed.
 
 | target | what it runs | wall time |
 |---|---|---|
-| `lint` | Verilator -Wall and slang on both builds | 94 s |
-| `test` | `python3 dv/run.py --all --coverage`: the unit and top-level cocotb tests on Verilator, both builds, with line and cover-point counters | 2,038 s (284 passed, the 2 listed failures) |
-| `elab` | synthesis lint of both builds: no latch, loop, undriven or multiply driven net | 13 s |
-| `coverage` | merges the counters of the test run and checks 90% of lines and branches per unit and every cover property (`dv/coverage/`) | 21 s |
-| `formal` | every proof of `dv/formal` with SymbiYosys, and the same properties as SVA in one top-level test on the simulator of `tools/` | 305 s |
-| `mutants` | every row of `dv/mutants/table.csv`, each on a copy of the RTL against its catching test | 1,641 s |
-| `ci` | all six at once | 2,059 s (34 min) |
+| `lint` | Verilator -Wall and slang on both builds | 24 s |
+| `test` | `python3 dv/run.py --all --coverage`: the unit and top-level cocotb tests on Verilator, both builds, with line and cover-point counters | 1,949 s (336 passed, none failed) |
+| `elab` | synthesis lint of both builds: no latch, loop, undriven or multiply driven net | 2 s |
+| `coverage` | merges the counters of the test run and checks 90% of lines and branches per unit and every cover property (`dv/coverage/`) | 24 s |
+| `formal` | every proof of `dv/formal` with SymbiYosys, and the same properties as SVA in one top-level test on the simulator of `tools/` | 275 s |
+| `mutants` | every row of `dv/mutants/table.csv`, each on a copy of the RTL against its catching test | 1,165 s |
+| `ci` | all six at once | 1,981 s (33 min) |
 
 The times were measured once by `.ci/run` on a clean clone with an empty
-HOME, on this 8-core machine with no other load, before the last change of
-the dispatcher proofs (which now take about 310 s in all). The large
-top-level model's build and the longest tests (the large IMIX target and
-the sweep race, about 11 minutes each with the coverage counters) set the
-wall time of `test`, which is above the half-hour aim. On a 2-core machine
-the run is estimated at about 100 minutes.
+HOME, on this 8-core machine with no other load. The large top-level
+model's build and the longest tests (the large IMIX target and the sweep
+race, about 11 minutes each with the coverage counters) set the wall time
+of `test`, which is above the half-hour aim. On a 2-core machine the run is
+estimated at about 100 minutes.
 
 `dv/run.py` builds each simulation model once and then runs every test in
 its own simulator process, up to the core count at once (`--jobs N` or
