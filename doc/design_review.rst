@@ -691,3 +691,177 @@ bound.
      - major
      - Change withdrawn.
      - None (withdrawn).
+
+Review of a forwarded registered update of the out-of-order table
+-----------------------------------------------------------------
+
+This is the plan of a second attempt at taking the out-of-order table's
+update out of its decision cycle. It is written before the RTL, for a review
+by reviewers who have only the requirements and the specification.
+
+A job that needs the table (a segment to be held, or any job of a cache
+entry that has a direction in the table) passes three steps:
+
+* Look-up. The job's entry and direction bit are compared with every
+  direction. The result is kept in the look-up registers: the job's own
+  direction, the directions of its cache entry, the ways of its cache set
+  pinned by held segments and the first free direction.
+* Decision. In the next cycle, or later while the job waits, the hold
+  reason, the covered heads, the release mark and the close set are decided
+  from the look-up registers and from the own list, counts, cells and the
+  pool as they stand in that cycle. The packet-table write of a held
+  segment and the drop command of a dropped one handshake in this cycle, as
+  today.
+* Update. Today the table is written at the end of the decision cycle, so
+  the decision drives the update enables of every direction. We write the
+  outcome into an update register at the end of the decision cycle instead,
+  and apply it to the table at the end of the next cycle, the update cycle.
+  The update enables then come from a register.
+
+The next job that needs the table is looked up in the update cycle at the
+earliest, never in a decision cycle, so such jobs still take one every two
+cycles and the counts of the access budget do not change. Its decision comes
+after the update has been applied.
+
+Registered state
+~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - field of the update register
+     - content
+   * - valid
+     - an update is pending (reset to 0)
+   * - index
+     - the direction written: the job's own direction, or the free direction
+       it allocates
+   * - alloc, append
+     - the segment opens a new direction, or joins the own list
+   * - list, count, cells
+     - the direction's new sorted list, segment count and cell count,
+       computed in the decision cycle
+   * - entry, side
+     - cache entry and direction bit of an allocated direction
+   * - purge, mark
+     - covered heads to drain and the release mark of a job that moved N
+   * - close set
+     - the directions of the job's entry that are valid and not being freed
+       in the decision cycle, for a job that closes its flow
+   * - pool add
+     - cells added to the pool by an alloc or append
+
+In the update cycle the register writes the direction's valid bit, list,
+count, cells, entry, side, purge count, release mark and freeing and closed
+flags, and adds its cells to the pool. A direction allocated there is
+stamped with the tick of the update cycle, at the edge at which it becomes
+valid. The decision no longer stamps a free direction while it waits.
+
+Forwarding to the look-up
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The look-up compares the job with the directions as they will stand at the
+start of the next cycle:
+
+* The pending update's allocation is forwarded. The allocated direction
+  counts as valid with the update's entry and direction bit, so it is
+  matched as the job's own direction or as its peer, pins its way of the set
+  and is not offered as free. An in-order job looked up while the hold of
+  its first held segment is pending therefore finds the direction and marks
+  the release.
+* The removals of the look-up cycle are forwarded. A direction whose last
+  segment leaves in that cycle by a release or a drain counts as empty, so
+  it is not matched, pins no way and can be offered as free.
+
+The other parts of a pending update (an append, covered heads, a release
+mark, a close) change no direction's validity and are read by the decision
+from the table after the update has been applied. The drain used by the
+look-up leaves out the decision's drop command. This is exact, because the
+look-up registers are only used after a cycle in which no decision went.
+
+The look-up is repeated in every cycle in which its job waits before the
+decision goes (behind covered heads of its entry, the packet-table write or
+the drop command), with the job of the look-up registers. The per-set
+pinned-way and free-direction checks and the choice of the own direction
+therefore always see the directions as they stand at the start of the
+decision cycle, and a direction that a drain empties during the wait is
+offered as free instead of being kept as the job's own.
+
+In the decision cycle, the pool, the own and peer cells, the own list and
+count and the freeing flags are read from the table, which already holds the
+previous job's update. A drain in the decision cycle itself is not seen by
+that decision, so a check can only be stricter by that segment.
+
+Removals and timeouts against a pending update
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The update register writes one direction, or a close set, from state read in
+the decision cycle, so nothing else may change those directions from the
+decision cycle to the end of the update cycle:
+
+* Releases do not run in a decision cycle (as today), and in an update cycle
+  they skip the direction that the update writes and every direction of its
+  close set.
+* Drains keep today's rules. A job waits while a direction of its entry has
+  covered heads to drain, and a segment of a direction being freed is
+  dropped, which writes nothing to the direction. A direction that the
+  update writes therefore has nothing to drain until the update is applied.
+  Covered heads set by the update are drained from the next cycle.
+* A timeout is not acted on for a direction of the job's cache entry in the
+  decision and update cycles. Expiry is computed afresh in every cycle from
+  the direction's valid bit and stamp and is never registered, so a timeout
+  held off is acted on in the cycle after the update, and then frees the
+  list that includes the new segment.
+
+A reset-flow command is a job with hold and closes set, in ndp_tcp's order
+with the segments of its flow. It is looked up no earlier than the update
+cycle of the job before it, so a direction that job allocates is forwarded
+into its look-up, and it is decided after that update has been applied, so
+its close set holds every direction of the entry, the segment held just
+before included. A segment of the flow after the command is decided after
+the close has set the freeing flags, so it is dropped with ``OOO_TABLE``.
+Block reset clears the update register with the table.
+
+Cases of the review of the registered update
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+* D37. A release or drain in the look-up cycle is applied before the
+  decision reads the list, and emptying the direction is forwarded to the
+  look-up. A release never runs in the decision cycle, nor in the update
+  cycle on the written direction, and a drain never meets the written
+  direction, so a head is never covered after it has left.
+* D38. A direction emptied in the look-up cycle, or during the job's wait,
+  is not the job's own direction when the decision goes, so the job
+  allocates a direction that becomes valid and stamped in the update cycle
+  and is reached by releases, timeouts and closes.
+* D39. Frees run in decision cycles as today, but never on the direction
+  that the pending update writes, and a timeout of the job's entry waits
+  for the end of the update cycle, so a free and an append never meet on
+  one direction.
+* D40. The next job's decision comes after the pending update has been
+  applied, so its pool and cell checks include the update, and its
+  pinned-way and free-direction checks include the update's allocation by
+  forwarding. Two jobs of different flows can never both take the last free
+  direction, the last way of a set or the last cells of the pool.
+* D41. Expiry is never registered and an allocated direction is stamped at
+  the edge at which it becomes valid, so no expiry can be applied to a
+  direction opened again by another flow.
+* D42. Reset-flow commands are ordered as described above.
+
+New stalls and bypasses
+~~~~~~~~~~~~~~~~~~~~~~~
+
+* Bypasses: the pending allocation and the look-up cycle's removals into the
+  look-up, and the repeated look-up of a waiting job.
+* Stalls: a release waits in an update cycle that writes its direction, and
+  a timeout waits in the decision and update cycles of a job of its entry.
+  Neither waits for jobs of other directions, so a release or a timeout
+  waits only while jobs of its own entry keep arriving. Jobs are not
+  stalled more than today.
+
+The out-of-order checker gets three rules with the RTL: no release, drain or
+timeout writes a direction that a pending update writes, the look-up
+registers in a decision cycle equal a look-up of the table at the start of
+that cycle, and a direction allocated by an update is valid and stamped
+after it. The unit testbench of the table drives each of D37 to D42 as a
+directed case.
