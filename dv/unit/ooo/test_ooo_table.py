@@ -1,0 +1,298 @@
+import cocotb
+
+from ooo_bench import (ENTRY_CELLS, OOO_DIRS, POOL_CELLS, RSN_CLOSED, RSN_OOO_POOL,
+                       RSN_OOO_TABLE, RSN_OVERLAP, new_bench, segment)
+
+FLOW = 8          # cache entry of the watched flow (set 2, way 0)
+OTHER = 40        # an entry of another set
+
+
+def hold(handle, seq, length=100, entry=FLOW, direction=0, **fields):
+    return segment(handle, entry, direction, seq, length, hold=True, **fields)
+
+
+def in_order(handle, seq, length, entry=FLOW, direction=0, **fields):
+    return segment(handle, entry, direction, seq, length, **fields)
+
+
+def entry_of(set_index, way):
+    return 4 * set_index + way
+
+
+# RELEASE CYCLE
+# The watched job is looked up in the cycle in which its direction's last held
+# segment is released or drained, so the direction is empty when it is decided.
+
+@cocotb.test()
+async def hold_in_release_cycle(dut):
+    bench = await new_bench(dut, "hold_in_release_cycle")
+    bench.send(hold(1, 2000))
+    await bench.idle()
+    bench.expect(1, "held")
+
+    bench.send(in_order(2, 1000, 1000))
+    late = bench.send(hold(3, 3000), after=1)
+    await bench.idle()
+    assert bench.reads.get(1) == late["taken_at"] + 1, \
+        f"release read at {bench.reads.get(1)}, look-up at {late['taken_at']}: window missed"
+    bench.expect(1, "released")
+    assert bench.reentries[1][0] == 2000
+    bench.expect(3, "held")
+
+    bench.send(in_order(1, 2000, 100))
+    bench.send(in_order(4, 2100, 900))
+    await bench.idle()
+    bench.expect(3, "released")
+    bench.assert_empty()
+
+
+@cocotb.test()
+async def hold_in_drain_cycle(dut):
+    bench = await new_bench(dut, "hold_in_drain_cycle")
+    bench.send(hold(1, 2000))
+    await bench.idle()
+
+    bench.send(in_order(2, 1000, 1050))
+    late = bench.send(hold(3, 3000), after=1)
+    await bench.idle()
+    bench.expect(1, RSN_OVERLAP)
+    assert bench.drops[1][2] == late["taken_at"] + 1, \
+        f"drain at {bench.drops[1][2] - 1}, look-up at {late['taken_at']}: window missed"
+    bench.expect(3, "held")
+
+    bench.send(in_order(4, 2050, 950))
+    await bench.idle()
+    bench.expect(3, "released")
+    bench.assert_empty()
+
+
+@cocotb.test()
+async def hold_behind_covered_heads(dut):
+    bench = await new_bench(dut, "hold_behind_covered_heads")
+    bench.send(hold(1, 2000))
+    bench.send(hold(5, 2100))
+    await bench.idle()
+
+    bench.send(in_order(2, 1000, 1200))
+    late = bench.send(hold(3, 3000), after=1)
+    await bench.idle()
+    bench.expect(1, RSN_OVERLAP)
+    bench.expect(5, RSN_OVERLAP)
+    assert bench.drops[5][2] == late["taken_at"] + 2, "last covered head not drained in the wait"
+    bench.expect(3, "held")
+
+    bench.send(in_order(4, 2200, 800))
+    await bench.idle()
+    bench.expect(3, "released")
+    bench.assert_empty()
+
+
+# D37
+# An in-order copy of the released head at N is looked up in the release cycle
+# or decided after it. It must not cover the head that has left.
+
+@cocotb.test()
+async def release_then_copy_at_n(dut):
+    bench = await new_bench(dut, "release_then_copy_at_n")
+    for gap in range(5):
+        await bench.reset()
+        bench.send(hold(1, 2000))
+        bench.send(hold(2, 3000))
+        await bench.idle()
+
+        bench.send(in_order(3, 1000, 1000))
+        bench.send(in_order(4, 2000, 100), after=1 + gap)
+        await bench.idle()
+        bench.expect(1, "released")
+        bench.expect(2, "held")
+
+        bench.send(in_order(5, 2100, 900))
+        await bench.idle()
+        bench.expect(2, "released")
+        bench.assert_empty()
+
+
+@cocotb.test()
+async def cover_marked_head(dut):
+    """A later in-order job covers a head that is marked but not yet released."""
+    bench = await new_bench(dut, "cover_marked_head")
+    bench.reentry_ready = 0.0
+    bench.send(hold(1, 2000))
+    bench.send(hold(2, 2100))
+    bench.send(hold(3, 3000))
+    await bench.idle()
+
+    bench.send(in_order(4, 1000, 1000))
+    await bench.cycles(20)
+    bench.send(in_order(5, 2000, 100))
+    bench.send(in_order(6, 2100, 100), after=1)
+    await bench.cycles(40)
+    bench.reentry_ready = 1.0
+    await bench.idle()
+    bench.expect(1, "released")
+    bench.expect(2, RSN_OVERLAP)
+    bench.expect(3, "held")
+
+    bench.send(in_order(7, 2200, 800))
+    await bench.idle()
+    bench.expect(3, "released")
+    bench.assert_empty()
+
+
+# D39
+# A timeout fires around the decision of a segment appended to the direction.
+
+@cocotb.test()
+async def timeout_against_append(dut):
+    bench = await new_bench(dut, "timeout_against_append", timeout=20, tick_step=1)
+    seen = set()
+    for offset in range(14, 28):
+        await bench.reset()
+        first = bench.send(hold(1, 2000))
+        bench.send(hold(2, 3000), after=offset)
+        await bench.cycles(80)
+        await bench.idle()
+        assert first["taken_at"], "first segment not taken"
+        bench.expect(1, RSN_OOO_TABLE)
+        bench.expect(2, RSN_OOO_TABLE)
+        bench.assert_empty()
+        seen.add(2 in bench.held)
+    assert seen == {False, True}, "the sweep did not reach both sides of the expiry"
+
+
+# D40
+# Two jobs of different flows back to back: the second is decided with the
+# first one's update in place.
+
+@cocotb.test()
+async def last_free_direction(dut):
+    bench = await new_bench(dut, "last_free_direction")
+    for index in range(OOO_DIRS - 1):
+        bench.send(hold(100 + index, 5000, entry=entry_of(index, 0)))
+    await bench.idle()
+    bench.send(hold(1, 5000, entry=entry_of(OOO_DIRS, 0)))
+    bench.send(hold(2, 5000, entry=entry_of(OOO_DIRS + 1, 0)), after=1)
+    await bench.idle()
+    bench.expect(1, "held")
+    bench.expect(2, RSN_OOO_TABLE)
+
+    # the flow of the last direction takes its other direction in nowhere
+    bench.send(hold(3, 9000, entry=entry_of(OOO_DIRS, 0), direction=1))
+    await bench.idle()
+    bench.expect(3, RSN_OOO_TABLE)
+
+
+@cocotb.test()
+async def last_way_of_set(dut):
+    bench = await new_bench(dut, "last_way_of_set")
+    bench.send(hold(10, 5000, entry=entry_of(7, 0)))
+    bench.send(hold(11, 5000, entry=entry_of(7, 1)))
+    await bench.idle()
+    bench.send(hold(1, 5000, entry=entry_of(7, 2)))
+    bench.send(hold(2, 5000, entry=entry_of(7, 3)), after=1)
+    bench.send(hold(3, 7000, entry=entry_of(7, 2), direction=1), after=1)
+    await bench.idle()
+    bench.expect(1, "held")
+    bench.expect(2, RSN_OOO_TABLE)
+    bench.expect(3, "held")
+
+
+@cocotb.test()
+async def last_cells_of_pool(dut):
+    bench = await new_bench(dut, "last_cells_of_pool")
+    full = POOL_CELLS // 36
+    for index in range(full):
+        bench.send(hold(100 + index, 5000, entry=entry_of(index, 0), cells=36))
+    await bench.idle()
+    size = (POOL_CELLS - 36 * full) // 2 + 1
+    bench.send(hold(1, 5000, entry=entry_of(full, 0), cells=size))
+    bench.send(hold(2, 5000, entry=entry_of(full + 1, 0), cells=size), after=1)
+    await bench.idle()
+    bench.expect(1, "held")
+    bench.expect(2, RSN_OOO_POOL)
+    assert bench.table_state()[1] == 36 * full + size
+
+
+@cocotb.test()
+async def entry_cap_both_directions(dut):
+    """Back to back on the two directions of one entry. The small build's pool is below the
+    entry cap, so there the pool decides."""
+    bench = await new_bench(dut, "entry_cap_both_directions")
+    full = min(ENTRY_CELLS, POOL_CELLS) // 36
+    for index in range(full):
+        bench.send(hold(100 + index, 5000 + 100 * index, cells=36))
+    await bench.idle()
+    room = min(ENTRY_CELLS, POOL_CELLS) - 36 * full
+    bench.send(hold(1, 9000, direction=1, cells=room))
+    bench.send(hold(2, 6000, cells=1), after=1)
+    await bench.idle()
+    bench.expect(1, "held")
+    bench.expect(2, RSN_OOO_TABLE if ENTRY_CELLS <= POOL_CELLS else RSN_OOO_POOL)
+
+
+@cocotb.test()
+async def segment_count_and_overlap(dut):
+    bench = await new_bench(dut, "segment_count_and_overlap")
+    for index in range(8):
+        bench.send(hold(100 + index, 2000 + 200 * index))
+    bench.send(hold(1, 2050, length=100), after=1)
+    bench.send(hold(2, 5000), after=1)
+    bench.send(hold(3, 1500, length=0, rst=True), after=1)
+    await bench.idle()
+    bench.expect(1, RSN_OVERLAP)
+    bench.expect(2, RSN_OOO_TABLE)
+    bench.expect(3, RSN_OOO_TABLE)
+    assert all(bench.outcome(100 + index) == "held" for index in range(8))
+
+
+# D41
+# A direction's last segment leaves around its expiry and another flow opens
+# the same slot at once. The new segment keeps its own time.
+
+@cocotb.test()
+async def expiry_around_reopen(dut):
+    bench = await new_bench(dut, "expiry_around_reopen", timeout=30, tick_step=1)
+    seen = set()
+    for offset in range(24, 38):
+        await bench.reset()
+        bench.send(hold(1, 2000))
+        bench.send(in_order(2, 1000, 1000), after=offset)
+        bench.send(hold(3, 7000, entry=OTHER), after=1)
+        bench.send(in_order(4, 6000, 1000, entry=OTHER), after=8)
+        await bench.idle()
+        assert bench.outcome(1) in ("released", RSN_OOO_TABLE)
+        bench.expect(3, "released")
+        bench.assert_empty()
+        seen.add(bench.outcome(1))
+    assert seen == {"released", RSN_OOO_TABLE}, "the sweep did not reach both sides of the expiry"
+
+
+# D42
+# A reset-flow command or a closing segment right behind a held segment of its
+# flow frees it with CLOSED.
+
+@cocotb.test()
+async def reset_command_behind_hold(dut):
+    bench = await new_bench(dut, "reset_command_behind_hold")
+    for gap in range(3):
+        await bench.reset()
+        bench.send(hold(1, 2000))
+        bench.send(hold(2, 8000, direction=1), after=1)
+        bench.send(segment(0, FLOW, 0, 0, 0, hold=True, closes=True), after=1 + gap)
+        bench.send(hold(3, 4000, entry=OTHER), after=1)
+        await bench.idle()
+        bench.expect(1, RSN_CLOSED)
+        bench.expect(2, RSN_CLOSED)
+        bench.expect(3, "held")
+
+
+@cocotb.test()
+async def close_behind_hold(dut):
+    bench = await new_bench(dut, "close_behind_hold")
+    for gap in range(3):
+        await bench.reset()
+        bench.send(hold(1, 8000, direction=1))
+        bench.send(in_order(2, 1000, 0, rst=True, closes=True), after=1 + gap)
+        await bench.idle()
+        bench.expect(1, RSN_CLOSED)
+        bench.assert_empty()
