@@ -10,11 +10,21 @@ module ndp_disp_ooo_chk
     input logic  [  OOO_DIRS-1:0]                      dir_valid,
     input logic  [  OOO_DIRS-1:0]                      dir_freeing,
     input logic  [  OOO_DIRS-1:0][        ENTRY_W-1:0] dir_entry,
+    input logic  [  OOO_DIRS-1:0]                      dir_side,
     input logic  [  OOO_DIRS-1:0][    OOO_COUNT_W-1:0] dir_count,
     input logic  [  OOO_DIRS-1:0][    OOO_COUNT_W-1:0] dir_purge,
     input logic  [  OOO_DIRS-1:0][OOO_DIR_CELLS_W-1:0] dir_cells,
     input held_t [  OOO_DIRS-1:0][       OOO_SEGS-1:0] list,
     input logic  [OOO_POOL_W-1:0]                      held_cells,
+
+    // LOOK-UP REGISTERS OF THE WAITING JOB
+    input logic                      look_valid,
+    input logic [       ENTRY_W-1:0] look_job_entry,
+    input logic                      look_job_dir,
+    input logic [      OOO_DIRS-1:0] look_dir,
+    input logic [      OOO_DIRS-1:0] look_entry,
+    input logic [          WAYS-1:0] look_ways,
+    input logic [      OOO_DIRS-1:0] look_free,
 
     // SEGMENTS IN AND OUT
     input logic              take,
@@ -166,6 +176,37 @@ module ndp_disp_ooo_chk
   a_purge_in_list :
   assert property (@(posedge clk) disable iff (!rst_n) !bad_purge);
 
+  // LOOK-UP CURRENT
+  // The look-up registers of a job in the decision stage match a look-up of
+  // the table as it stands in that cycle.
+  logic [OOO_DIRS-1:0] now_dir;
+  logic [OOO_DIRS-1:0] now_entry;
+  logic [    WAYS-1:0] now_ways;
+  logic [OOO_DIRS-1:0] now_free;
+
+  always_comb begin
+    now_ways = '0;
+    now_free = '0;
+    for (int k = 0; k < OOO_DIRS; k++) begin
+      now_entry[k] = dir_valid[k] && (dir_entry[k] == look_job_entry);
+      now_dir[k]   = now_entry[k] && (dir_side[k] == look_job_dir);
+      if (dir_valid[k] && (dir_entry[k][ENTRY_W-1:2] == look_job_entry[ENTRY_W-1:2])) begin
+        now_ways[dir_entry[k][1:0]] = 1'b1;
+      end
+    end
+    for (int k = OOO_DIRS - 1; k >= 0; k--) begin
+      if (!dir_valid[k]) begin
+        now_free    = '0;
+        now_free[k] = 1'b1;
+      end
+    end
+  end
+
+  a_lookup_current :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    look_valid |-> (look_dir == now_dir) && (look_entry == now_entry) &&
+    (look_ways == now_ways) && (look_free == now_free));
+
   // ONE EXIT PER SEGMENT
   // Each handle taken in is marked until it leaves by re-entry or on the
   // command channel; it can neither be taken twice nor leave unmarked.
@@ -299,6 +340,14 @@ bind ndp_disp_ooo ndp_disp_ooo_chk u_ndp_disp_ooo_chk (
     .dir_valid     (dir_valid),
     .dir_freeing   (dir_freeing),
     .dir_entry     (dir_entry),
+    .dir_side      (dir_side),
+    .look_valid    (s2_valid),
+    .look_job_entry(s2_job.entry),
+    .look_job_dir  (s2_job.dir),
+    .look_dir      (s2_dir),
+    .look_entry    (s2_entry),
+    .look_ways     (s2_ways),
+    .look_free     (s2_free),
     .dir_count     (dir_count),
     .dir_purge     (dir_purge),
     .dir_cells     (dir_cells),

@@ -54,21 +54,50 @@ module ndp_disp_ooo
     return (span == '0) ? OOO_SPAN_W'(1) : span;
   endfunction
 
+  // STAGE AND REMOVALS SEEN BY THE LOOK-UP
+  logic                s2_valid;
+  job_t                s2_job;
+  logic [OOO_DIRS-1:0] drain_pick;
+  logic                drain_ready;
+  logic [OOO_DIRS-1:0] release_pick;
+  logic                release_take;
+
   // LOOK-UP
   // Every job is compared with the table while no earlier job is being
-  // applied, so it sees the directions that the earlier job opened.
+  // applied, so it sees the directions that the earlier job opened. A waiting
+  // job is looked up again in every cycle, so its decision sees the table as
+  // it stands at the start of the decision cycle.
   logic [OOO_DIRS-1:0] look_dir;
   logic [OOO_DIRS-1:0] look_entry;
   logic [    WAYS-1:0] look_ways;
   logic [OOO_DIRS-1:0] look_free;
   logic                look_needed;
+  logic [ ENTRY_W-1:0] look_job_entry;
+  logic                look_job_dir;
+  logic [OOO_DIRS-1:0] emptied;
+  logic [OOO_DIRS-1:0] kept;
+
+  assign look_job_entry = s2_valid ? s2_job.entry : job.entry;
+  assign look_job_dir   = s2_valid ? s2_job.dir : job.dir;
+
+  // A direction whose last segment leaves in this cycle counts as free. The
+  // drain is taken without the decision's drop, which is exact because the
+  // look-up registers are only used after a cycle in which no decision went.
+  always_comb begin
+    for (int k = 0; k < OOO_DIRS; k++) begin
+      emptied[k] = (dir_count[k] == OOO_COUNT_W'(1)) &&
+          ((release_take && release_pick[k]) || (drain_ready && drain_pick[k]));
+    end
+  end
+
+  assign kept = dir_valid & ~emptied;
 
   always_comb begin
     look_ways = '0;
     for (int k = 0; k < OOO_DIRS; k++) begin
-      look_entry[k] = dir_valid[k] && (dir_entry[k] == job.entry);
-      look_dir[k]   = look_entry[k] && (dir_side[k] == job.dir);
-      if (dir_valid[k] && (dir_entry[k][ENTRY_W-1:2] == job.entry[ENTRY_W-1:2])) begin
+      look_entry[k] = kept[k] && (dir_entry[k] == look_job_entry);
+      look_dir[k]   = look_entry[k] && (dir_side[k] == look_job_dir);
+      if (kept[k] && (dir_entry[k][ENTRY_W-1:2] == look_job_entry[ENTRY_W-1:2])) begin
         look_ways[dir_entry[k][1:0]] = 1'b1;
       end
     end
@@ -77,7 +106,7 @@ module ndp_disp_ooo
   always_comb begin
     look_free = '0;
     for (int k = OOO_DIRS - 1; k >= 0; k--) begin
-      if (!dir_valid[k]) begin
+      if (!kept[k]) begin
         look_free    = '0;
         look_free[k] = 1'b1;
       end
@@ -93,8 +122,6 @@ module ndp_disp_ooo
   end
 
   // APPLY STAGE
-  logic                s2_valid;
-  job_t                s2_job;
   logic [OOO_DIRS-1:0] s2_dir;
   logic [OOO_DIRS-1:0] s2_entry;
   logic [    WAYS-1:0] s2_ways;
@@ -115,7 +142,9 @@ module ndp_disp_ooo
 
   always_ff @(posedge clk) begin
     if (job_take && job_valid) begin
-      s2_job   <= job;
+      s2_job <= job;
+    end
+    if ((job_take && job_valid) || s2_valid) begin
       s2_dir   <= look_dir;
       s2_entry <= look_entry;
       s2_ways  <= look_ways;
@@ -148,9 +177,7 @@ module ndp_disp_ooo
   assign own_cells  = matched ? dir_cells[hit_index] : '0;
   assign peer_cells = (|peer_pick) ? dir_cells[peer_index] : '0;
 
-  // A direction drained since the look-up was already being freed, so both
-  // cases drop a new segment in the same way.
-  assign blocked    = matched && (!dir_valid[hit_index] || dir_freeing[hit_index]);
+  assign blocked    = matched && dir_freeing[hit_index];
 
   // A job of an entry whose covered heads are still being freed waits, so the
   // drain never shifts a list that the job changes in the same cycle.
@@ -265,7 +292,6 @@ module ndp_disp_ooo
   // Freed directions and covered heads give back one segment a cycle from the
   // head, in the cycles that the apply stage leaves the command register free.
   logic  [ OOO_DIRS-1:0] drain_pending;
-  logic  [ OOO_DIRS-1:0] drain_pick;
   logic  [OOO_DIR_W-1:0] drain_index;
   logic                  drain;
   logic                  drain_last;
@@ -285,7 +311,8 @@ module ndp_disp_ooo
 
   assign drain_pending = dir_freeing | dir_purging;
   assign drain_index   = OOO_DIR_W'(onehot_index(64'(drain_pick)));
-  assign drain         = (|drain_pending) && cmd_free && !(s2_valid && !s2_wait && drop_new);
+  assign drain_ready   = (|drain_pending) && cmd_free;
+  assign drain         = drain_ready && !(s2_valid && !s2_wait && drop_new);
   assign drain_last    = dir_count[drain_index] == OOO_COUNT_W'(1);
   assign drain_seg     = list[drain_index][0];
 
@@ -295,9 +322,7 @@ module ndp_disp_ooo
   // gap fillers never stalls the job stream and no release is lost.
   logic  [ OOO_DIRS-1:0] dir_release;
   logic  [ OOO_DIRS-1:0] release_ready;
-  logic  [ OOO_DIRS-1:0] release_pick;
   logic  [OOO_DIR_W-1:0] release_index;
-  logic                  release_take;
   logic                  release_last;
   /* verilator lint_off UNUSEDSIGNAL */
   held_t                 release_seg;  // only its handle and cells are needed
