@@ -51,6 +51,8 @@ class OooBench:
         self.reentries = {}          # handle -> (seq, cycle)
         self.reads = {}              # handle -> cycle of the read grant
         self.exits = []              # (handle, how) in order
+        self.live = set()            # handles taken as segments to hold and not yet left
+        self.held_count = 0
         self.hold_wr_ready = 1.0
         self.grant_ready = 1.0
         self.reentry_ready = 1.0
@@ -88,6 +90,8 @@ class OooBench:
                        self.reads):
             record.clear()
         self.exits.clear()
+        self.live.clear()
+        self.held_count = 0
         self.sent.clear()
         dut.rst_n.value = 1
         self.task = cocotb.start_soon(self.run())
@@ -147,11 +151,16 @@ class OooBench:
             self.jobs.popleft()
             job["taken_at"] = self.cycle
             self.last_taken = self.cycle
-            self.taken.setdefault(job["handle"], self.cycle)
+            self.taken[job["handle"]] = self.cycle
+            if job["hold"] and not job["closes"]:
+                assert job["handle"] not in self.live, f"handle {job['handle']} sent while held"
+                self.live.add(job["handle"])
         if int(dut.hold_wr_valid.value) and int(dut.hold_wr_ready.value):
             handle = int(dut.hold_wr_handle.value)
-            assert handle not in self.held, f"handle {handle} written to the packet table twice"
+            assert handle in self.live and self.held.get(handle, -1) < self.taken[handle], \
+                f"handle {handle} written to the packet table while not waiting for its hold"
             self.held[handle] = self.cycle
+            self.held_count += 1
             self.stored[handle] = self.pending_job(handle)
         if grant:
             handle = int(dut.rd_handle.value)
@@ -179,8 +188,8 @@ class OooBench:
         raise AssertionError(f"packet-table write of handle {handle} that was never sent")
 
     def exit(self, handle, how):
-        assert all(h != handle for h, _ in self.exits), \
-            f"handle {handle} left twice ({how} after {dict(self.exits)[handle]})"
+        assert handle in self.live, f"handle {handle} left ({how}) while not held"
+        self.live.discard(handle)
         self.exits.append((handle, how))
 
     # HELPERS
@@ -222,8 +231,7 @@ class OooBench:
         valid, cells = self.table_state()
         assert valid == 0 and cells == 0, \
             f"table not empty: directions {valid:#x}, {cells} cells held"
-        stuck = [h for h in self.held if h not in self.reentries and h not in self.drops]
-        assert not stuck, f"held segments that never left: {stuck}"
+        assert not self.live, f"held segments that never left: {sorted(self.live)}"
 
 
 async def new_bench(dut, name, seed=1, timeout=NEVER, tick_step=0):

@@ -1,5 +1,7 @@
 import cocotb
 
+import ndp_types as T
+
 from ooo_bench import (ENTRY_CELLS, OOO_DIRS, POOL_CELLS, RSN_CLOSED, RSN_OOO_POOL,
                        RSN_OOO_TABLE, RSN_OVERLAP, new_bench, segment)
 
@@ -296,3 +298,138 @@ async def close_behind_hold(dut):
         await bench.idle()
         bench.expect(1, RSN_CLOSED)
         bench.assert_empty()
+
+
+# RANDOM TRAFFIC
+# Senders of six flows on two cache sets send segments of 100 bytes in a
+# window of ten, out of order, coalesced, lost and closed, with the packet
+# table, re-entry and commands back-pressured and a short hold timeout. A
+# released segment is sent back as an in-order job when it starts at its
+# direction's N, as the TCP stage would accept it.
+
+class Sender:
+    SIZE = 100
+    WINDOW = 10
+
+    def __init__(self, entry, direction, base):
+        self.entry, self.direction = entry, direction
+        self.open(base)
+
+    def open(self, base):
+        self.base = self.next = base
+        self.in_flight = set()       # segment starts with a hold job queued or held
+
+    def candidates(self):
+        return [self.next + self.SIZE * i for i in range(self.WINDOW)
+                if self.next + self.SIZE * i not in self.in_flight]
+
+
+async def random_run(dut, name, seed, steps):
+    bench = await new_bench(dut, name, seed=seed, timeout=300, tick_step=1)
+    rng = bench.rng
+    bench.hold_wr_ready, bench.grant_ready = 0.7, 0.6
+    bench.reentry_ready, bench.cmd_ready = 0.6, 0.6
+    entries = [entry_of(3, way) for way in range(4)] + [entry_of(5, 0), entry_of(5, 1)]
+    senders = {(entry, direction): Sender(entry, direction, rng.getrandbits(32))
+               for entry in entries for direction in (0, 1)}
+    free_handles = list(range(1, T.CELLS))
+    rng.shuffle(free_handles)
+    owner = {}                       # held handle -> (sender, seq, connection)
+    connection = {key: 0 for key in senders}
+    counts = dict(released=0, accepted=0, dropped=0)
+    reasons = {}
+
+    def accept(sender, seq, length):
+        sender.next = seq + length
+        counts["accepted"] += 1
+
+    def left(handle):
+        sender, seq, _ = owner.pop(handle)
+        sender.in_flight.discard(seq)
+        free_handles.append(handle)
+
+    def on_reentry(job):
+        handle = job["handle"]
+        sender, seq, opened = owner[handle]
+        key = (sender.entry, sender.direction)
+        counts["released"] += 1
+        if opened == connection[key]:
+            assert (seq - sender.next) & 0x80000000 or seq == sender.next, \
+                f"segment {seq:#x} released beyond N {sender.next:#x}"
+            if seq == sender.next:
+                bench.send(in_order(handle, seq, Sender.SIZE, entry=sender.entry,
+                                    direction=sender.direction))
+                accept(sender, seq, Sender.SIZE)
+        left(handle)
+
+    bench.on_reentry = on_reentry
+
+    def note_exits():
+        for handle, how in bench.exits:
+            if how != "reentry" and handle in owner:
+                counts["dropped"] += 1
+                reasons[how] = reasons.get(how, 0) + 1
+                left(handle)
+        bench.exits.clear()
+
+    for _ in range(steps):
+        note_exits()
+        key = rng.choice(list(senders))
+        sender = senders[key]
+        roll = rng.random()
+        if roll < 0.03:
+            peer = senders[(sender.entry, 1 - sender.direction)]
+            if rng.random() < 0.5:
+                bench.send(in_order(0, sender.next, 0, entry=sender.entry,
+                                    direction=sender.direction, rst=True, closes=True))
+            else:
+                bench.send(segment(0, sender.entry, 0, 0, 0, hold=True, closes=True))
+            for side in (sender, peer):
+                connection[(side.entry, side.direction)] += 1
+                side.open(rng.getrandbits(32))
+        elif roll < 0.18:
+            covered = rng.randint(2, 3) * Sender.SIZE
+            bench.send(in_order(0, sender.next, covered, entry=sender.entry,
+                                direction=sender.direction))
+            accept(sender, sender.next, covered)
+        else:
+            choices = sender.candidates()
+            seq = rng.choice(choices[:3] + choices) if choices else None
+            if seq is None:
+                pass
+            elif seq == sender.next:
+                bench.send(in_order(0, seq, Sender.SIZE, entry=sender.entry,
+                                    direction=sender.direction))
+                accept(sender, seq, Sender.SIZE)
+            elif free_handles:
+                handle = free_handles.pop()
+                owner[handle] = (sender, seq, connection[key])
+                sender.in_flight.add(seq)
+                bench.send(hold(handle, seq & 0xFFFFFFFF, entry=sender.entry,
+                                direction=sender.direction, cells=rng.randint(1, 6)))
+        await bench.cycles(rng.randint(0, 3))
+        while len(bench.jobs) > 4:
+            await bench.cycles(1)
+
+    # close every flow, then everything held must have left
+    for entry in entries:
+        bench.send(segment(0, entry, 0, 0, 0, hold=True, closes=True))
+    bench.on_reentry = lambda job: left(job["handle"])
+    await bench.cycles(400)
+    await bench.idle(limit=5000)
+    note_exits()
+    bench.assert_empty()
+    assert not owner, f"segments without an exit: {sorted(owner)}"
+    dut._log.info(f"{len(bench.sent)} jobs, {bench.held_count} segments held, {counts}, "
+                  f"drops by reason {dict(sorted(reasons.items()))}")
+    assert counts["released"] > 20 and counts["dropped"] > 20, f"too few releases or drops: {counts}"
+
+
+@cocotb.test()
+async def random_traffic(dut):
+    await random_run(dut, "random_traffic", 21, 3000)
+
+
+@cocotb.test()
+async def random_traffic_second_seed(dut):
+    await random_run(dut, "random_traffic_second_seed", 22, 3000)
