@@ -656,7 +656,9 @@ bound.
        time while it re-enters.
      - critical
      - Change withdrawn.
-     - None (withdrawn).
+     - None (withdrawn). ``test_ooo_table.release_then_copy_at_n`` and
+       ``cover_marked_head`` run the case against the update in the decision
+       cycle.
    * - D38
      - A drain that empties a direction in the look-up cycle of a held job
        of that direction frees the slot, and the job is then written into
@@ -664,33 +666,42 @@ bound.
        pin and cells are held for good.
      - critical
      - Change withdrawn.
-     - None (withdrawn).
+     - None (withdrawn). ``test_ooo_table.hold_in_release_cycle``,
+       ``hold_in_drain_cycle`` and ``hold_behind_covered_heads`` run the case
+       against the update in the decision cycle.
    * - D39
      - The changed budget row lets frees run in a decision cycle, so a
        timeout's free and an append can meet on one direction.
      - critical
      - Change withdrawn.
-     - None (withdrawn).
+     - None (withdrawn). ``test_ooo_table.timeout_against_append`` runs the
+       case against the update in the decision cycle.
    * - D40
      - A job of another flow looked up while an update is pending checks
        the pool, the per-set pinned ways and the last free direction
        without that update, so both can be taken in.
      - major
      - Change withdrawn.
-     - None (withdrawn).
+     - None (withdrawn). ``test_ooo_table.last_free_direction``,
+       ``last_way_of_set``, ``last_cells_of_pool`` and
+       ``entry_cap_both_directions`` run the case against the update in the
+       decision cycle.
    * - D41
      - An expiry seen a cycle late can flag a slot that was released and
        opened again by another flow in between, freeing its segment with
        ``OOO_TABLE``.
      - major
      - Change withdrawn.
-     - None (withdrawn).
+     - None (withdrawn). ``test_ooo_table.expiry_around_reopen`` runs the
+       case against the update in the decision cycle.
    * - D42
      - A reset-flow command is not ordered against the pending update, so
        a segment classed before it can stay held in the reset flow.
      - major
      - Change withdrawn.
-     - None (withdrawn).
+     - None (withdrawn). ``test_ooo_table.reset_command_behind_hold`` and
+       ``close_behind_hold`` run the case against the update in the decision
+       cycle.
 
 Review of a forwarded registered update of the out-of-order table
 -----------------------------------------------------------------

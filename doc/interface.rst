@@ -759,6 +759,11 @@ applies drops it:
        (512 cells, small build 128)
      - ``OOO_POOL``
 
+The conditions are judged against the table as it stands in the cycle in
+which the segment is decided. A direction whose last held segment has left
+by then, released or freed, holds nothing and no longer takes a place in the
+table or a way of its set.
+
 Otherwise it is taken in and counted by counter 57. A dropped segment
 releases its pin with no cells. ``OVERLAP`` follows ``CLASS_HOST`` bit 15,
 the other two are always dropped. The overlap rule keeps one version of

@@ -2,9 +2,8 @@ Known issues
 ============
 
 Each line gives an open item and its reason. Every feature of the
-requirements is built. What remains are a race of the out-of-order table
-that drops a held segment, ordering costs found by review, gaps in
-verification, timing and layout, CI time and the limits of the
+requirements is built. What remains are ordering costs found by review, gaps
+in verification, timing and layout, CI time and the limits of the
 specification.
 
 Open faults and ordering costs
@@ -16,11 +15,6 @@ Open faults and ordering costs
   set share bits [2:0] and so one pseudo-direction. The set can fill with
   pinned ways, and a miss to it then waits until the untracked backlog is
   decided (seen while building ``test_fresh_order.MergeOrderTest``).
-* A held segment looked up in the cycle in which its direction's last held
-  segment is released can be dropped with ``OOO_TABLE`` where it should be
-  held, so its sender must send it again. It was seen when the table's
-  update timing was changed, which moved the window onto
-  ``test_ooo.RstBehindHeldTest``; no test hits it with the current timing.
 * An entry installed without a job (a dropped pickup) keeps its fresh bit
   until its flow's next job, which then waits once behind the untracked jobs
   queued before it.
@@ -54,6 +48,11 @@ Verification gaps
 * The out-of-order release proof and the pin proof are bounded at depth 7
   (one hold, its gap filler and the release). The pin proof lets operations
   reach only the watched set and one other, with no table clear.
+* The random tests of the out-of-order table's testbench check only that
+  every held segment leaves once, with a reason of the table, and the bound
+  checker's rules. Their outcomes are not compared with a model, so a drop
+  where the specification holds a segment is found only by the directed
+  tests of that testbench.
 * The packet-buffer proof uses a pool of 4 cells and leaves the beat reads
   and the packet table idle. With 8 cells the induction step did not finish
   in several minutes.
@@ -190,7 +189,12 @@ Timing
 * The out-of-order table's hold decision drives the update enables of all
   its directions in the cycle it is made. Registering the update closed the
   path in a unit run (+240 ps), but its review found removals that the
-  look-up did not see (review rows D37 to D42), so it was withdrawn.
+  look-up did not see (review rows D37 to D42), so it was withdrawn. A plan
+  that forwards the pending update to the look-up is written in the design
+  review and waits for its review, and its RTL is not built.
+* The out-of-order table's look-up now takes the removals of its own cycle
+  and the job of the decision stage. Synthesis has not been run on it, so
+  the figure of ndp_disp above is from the RTL before that change.
 
 Limits of the specification
 ---------------------------

@@ -6,7 +6,8 @@ The block is verified at two levels. Top-level tests drive the flat ports of
 control master, DRAM with about 40 cycles of latency and random
 backpressure) and compare what leaves against one transaction-level Python
 model written from the specification. The two hardest units, ndp_flow and
-ndp_scan, have their own testbenches with models of their neighbours. Every
+ndp_scan, and the out-of-order table of ndp_disp have their own testbenches
+with models of their neighbours. Every
 test runs in both builds, on fixed seeds, from random initial state, with the
 bound checkers' assertions on. ``python3 dv/run.py --all`` runs them all and
 ``dv/tests/known_failures.txt`` lists the tests that are expected to fail,
@@ -844,6 +845,24 @@ Unit tests
    * - ``dv/unit/layout``
      - the bucket tag and flow record packed and unpacked at every field's
        limits (B3)
+   * - ``dv/unit/ooo`` (``test_ooo_table``)
+     - ndp_disp_ooo alone, with the packet table, re-entry and command
+       channel as testbench models: ``hold_in_release_cycle``,
+       ``hold_in_drain_cycle`` and ``hold_behind_covered_heads`` (a segment
+       of a direction whose last segment is released or drained in its
+       look-up cycle, or drained while it waits, is held and later
+       released); ``release_then_copy_at_n`` and ``cover_marked_head``
+       (D37); ``timeout_against_append`` (D39, the append swept across the
+       expiry); ``last_free_direction``, ``last_way_of_set``,
+       ``last_cells_of_pool`` and ``entry_cap_both_directions`` (D40, two
+       jobs back to back); ``expiry_around_reopen`` (D41);
+       ``reset_command_behind_hold`` and ``close_behind_hold`` (D42);
+       ``segment_count_and_overlap``; and ``random_traffic`` on two seeds
+       (six flows on two sets, back-pressure, closes and a hold timeout of
+       300 ticks). The D rows run against the update in the decision cycle,
+       and D38 is the first three tests. The checker's
+       ``a_lookup_current`` holds the look-up registers to the table of the
+       decision cycle
 
 Coverage
 --------
