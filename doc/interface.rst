@@ -433,7 +433,7 @@ zeros is a free way.
    * - [1:0]
      - state: 0 free, 1 SYN-only, 2 established, 3 closed
    * - [2]
-     - reserved, zero
+     - age mark (see Aging sweep)
    * - [18:3]
      - last seen (time ticks)
    * - [255:19]
@@ -549,9 +549,10 @@ cell count (cells of accepted packets not yet released).
 * A miss that opens the MSHR of its bucket while its flow's record waits in
   the write-back buffer takes the record from there (a merge). It reads
   nothing from DRAM, installs the flow at its old way with the buffered
-  state and last-seen time, and marks the entry dirty. The buffered write
-  still goes out, and a dirty entry whose way still has a write in the
-  buffer is not chosen as a victim until that write has its responses.
+  state, last-seen time and age mark, and marks the entry dirty. The
+  buffered write still goes out, and a dirty entry whose way still has a
+  write in the buffer is not chosen as a victim until that write has its
+  responses.
   Packets of other flows parked behind a merge are resolved afterwards from
   a new bucket read.
 * A SYN (SYN set, ACK clear) of an unknown flow takes a free way of its
@@ -615,31 +616,64 @@ then wraps to 0. The next visit is requested ``SWEEP_INTERVAL`` cycles after
 the previous one took its MSHR. With ``SWEEP_INTERVAL`` = 0 the sweep stops,
 and it also waits while ``CTRL.enable`` is 0, during a table clear and while
 a table error is set. The sweep keeps its position while it waits and
-starts from bucket 0 after reset.
+starts from bucket 0 after reset. A pass is the visits from bucket 0 to the
+last bucket, and it ends in the cycle in which its last visit takes its
+MSHR.
 
 * A visit takes the bucket's MSHR as a miss does. While the bucket already
   has an MSHR, no MSHR is free or misses wait for one, the visit asks again
   later, so it is ordered against the misses and write-backs of its bucket.
 * The visit reads the bucket once no write-back of it is queued or in
   flight. A way is idle when (``now`` - last seen) mod 2^16 is greater than
-  the timeout of its state: ``TIMEOUT_SYN`` for SYN-only, ``TIMEOUT_EST``
-  for established and ``TIMEOUT_CLOSED`` for closed ways. Free ways are
+  the timeout of its state (``TIMEOUT_SYN`` for SYN-only, ``TIMEOUT_EST``
+  for established and ``TIMEOUT_CLOSED`` for closed ways), or when the visit
+  belongs to a marking pass and the way carries the age mark. Free ways are
   skipped.
 * A way held in DRAM alone is judged by its DRAM tag. A cached way is
-  judged by its on-chip state and last-seen time, and it is retired only
-  while no packet pins it, in which case its cache entry is invalidated
-  without write-back. A pinned way is skipped. A way that was cached when
-  the bucket was read and has been evicted since is skipped too.
+  judged by its on-chip state, last-seen time and age mark, and it is
+  retired only while no packet pins it, in which case its cache entry is
+  invalidated without write-back. A pinned way is skipped. A way that was
+  cached when the bucket was read and has been evicted since is skipped too.
 * The last-seen time of a cached way is the DRAM tag's on a fill from DRAM,
   the buffered tag's on a merge, ``now`` for a new flow, and ``now`` again at
   every hit.
 * Retiring a way writes its tag as zero (free), one 64-byte write whose
-  byte strobes cover that tag alone, and leaves its record as it was. The
-  ways of a visit are retired one at a time, each waiting for a free
-  write-back slot. Each retired way pulses ``aged_evt`` (counter 58).
+  byte strobes cover that tag alone, and leaves its record as it was. Each
+  retired way pulses ``aged_evt`` (counter 58).
 * Misses to the bucket that arrive during a visit park behind its MSHR.
   When the visit ends they replay and are resolved from a new bucket read,
   which waits for the visit's tag writes.
+
+The modulo rule alone misses a dead flow whose idle time wraps past 2^16
+between two visits, and it never retires one at a timeout of 16'hFFFF. The
+age mark closes that gap, so that every idle way is retired whatever the
+values of the timeouts, ``SWEEP_INTERVAL`` (other than 0),
+``TIME_PRESCALE`` and ``BUCKET_LOG2``.
+
+* The first pass after reset is a marking pass. The sweep counts time ticks
+  from the end of the pass that follows a marking pass, and the first pass
+  that starts with at least 2^16 ticks counted is the next marking pass.
+  Marking passes therefore start at least 2^16 ticks and two passes apart,
+  and at most 2^16 ticks and three passes apart. Between them the sweep
+  judges by the modulo rule alone and marks nothing.
+* A marking pass sets the age mark of every way that it judges and does
+  not retire. A cached way is marked on chip. A way held in DRAM alone is
+  marked by one 64-byte write whose byte strobes cover byte 0 of its tag
+  alone (state, age mark and last seen [4:0], as read, with the mark set).
+  A way that already carries the mark is not written.
+* The age mark is cleared wherever the last-seen time is set to ``now`` (a
+  new flow and every hit), and it goes with the last-seen time on a fill
+  from DRAM, a merge and a write-back. A new flow's tag and a table clear
+  leave it clear.
+* A mark found by a later marking pass was set at least 2^16 ticks before,
+  by a pass that judged the way after its last packet, so the way has been
+  idle longer than any timeout. A way that sees no packet after time *t* is
+  therefore retired at the latest by the second marking pass that judges it
+  after *t*, and earlier by the modulo rule where its timeout plus the time
+  between two visits stays under 2^16 ticks.
+* The tag writes of a visit, retirements and marks, go out one way at a
+  time, each waiting for a free write-back slot. A mark write is not
+  counted.
 
 TCP classes
 -----------
@@ -1315,15 +1349,15 @@ reads as the inverse of ``STATUS.scan_halted`` (see Scan halted).
    * - 0x054
      - ``TIMEOUT_EST``
      - RW
-     - [15:0] ticks, reset 16'hFFFF
+     - [15:0] ticks, reset 16'hFFFF, every value allowed (see Aging sweep)
    * - 0x058
      - ``TIMEOUT_SYN``
      - RW
-     - [15:0] ticks, reset 16'hFFFF
+     - [15:0] ticks, reset 16'hFFFF, every value allowed (see Aging sweep)
    * - 0x05C
      - ``TIMEOUT_CLOSED``
      - RW
-     - [15:0] ticks, reset 16'hFFFF
+     - [15:0] ticks, reset 16'hFFFF, every value allowed (see Aging sweep)
    * - 0x060
      - ``CLASS_HOST``
      - RW
@@ -1337,7 +1371,7 @@ reads as the inverse of ``STATUS.scan_halted`` (see Scan halted).
      - ``SWEEP_INTERVAL``
      - RW
      - [15:0] cycles between two bucket visits of the aging sweep, 0 stops
-       the sweep (reset)
+       the sweep (reset). Every other value retires every idle way.
    * - 0x080 + 4 *i*
      - ``HASH_KEY[i]``, *i* = 0..9
      - RW
@@ -1359,7 +1393,9 @@ frames forwarded, 2 frames sent to the host, 3 alerts sent, 4 alerts lost,
 responses, 57 segments taken into the out-of-order table, 58 ways retired
 by the aging sweep, 59 RSTs generated.
 
-The three timeouts are used by the aging sweep (section Flow table).
+The three timeouts are used by the aging sweep (section Flow table). No
+value of them, of ``SWEEP_INTERVAL``, ``TIME_PRESCALE`` or ``BUCKET_LOG2``
+keeps an idle way from being retired while the sweep runs.
 
 Ordering and collisions
 -----------------------
