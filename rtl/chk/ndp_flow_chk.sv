@@ -44,6 +44,8 @@ module ndp_flow_chk
     input logic                          merge_held,
     input logic                          swept_cached,     // a cached way is retired
     input logic      [        PIN_W-1:0] swept_pin,
+    input logic                          swept_mark,       // a cached way takes the age mark
+    input logic                          mark_write,       // a way in DRAM alone takes it
     input logic                          pin_cells_op,
     input logic      [   CELL_CNT_W-1:0] cells_count,
     input logic      [FRAME_CELLS_W-1:0] cells_sub,
@@ -336,6 +338,24 @@ module ndp_flow_chk
   // AGING SWEEP
   a_swept_unpinned :
   assert property (@(posedge clk) disable iff (!rst_n) swept_cached |-> swept_pin == '0);
+
+  a_marked_unpinned :
+  assert property (@(posedge clk) disable iff (!rst_n) swept_mark |-> swept_pin == '0);
+
+  // the first byte written for a mark is never that of a cached way
+  logic mark_cached;
+  always_comb begin
+    mark_cached = 1'b0;
+    for (int w = 0; w < WAYS; w++) begin
+      if (set_valid[w] && set_tag.way[w].bucket == wb_alloc_bucket &&
+          set_tag.way[w].dway == wb_alloc_dway) begin
+        mark_cached = 1'b1;
+      end
+    end
+  end
+
+  a_mark_not_cached :
+  assert property (@(posedge clk) disable iff (!rst_n) wb_alloc_en && mark_write |-> !mark_cached);
 
   // the slot a merge takes its record from is kept until the store reads it
   a_merge_held :
@@ -653,6 +673,8 @@ bind ndp_flow ndp_flow_chk u_flow_chk (
     .merge_held(u_wb.hold_q[u_tags.stage2.install.wb_slot]),
     .swept_cached(u_tags.sweep_go && u_tags.stage2.install.cached),
     .swept_pin(u_tags.stage2_meta.way[u_tags.sweep_way].pin),
+    .swept_mark(u_tags.sweep_mark),
+    .mark_write(wb_alloc.mark),
     .pin_cells_op(u_tags.stage2.op == ndp_flow_pkg::OP_PIN_REL),
     .cells_count(u_tags.stage2_meta.way[u_tags.stage2.way].cells),
     .cells_sub(u_tags.stage2.pin.cells_sub),

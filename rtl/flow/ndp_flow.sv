@@ -77,6 +77,7 @@ module ndp_flow
   logic       [BUCKET_W-1:0] sweep_bucket;
   logic                      sweep_taken;
   logic                      sweep_refused;
+  logic                      sweep_marking;
 
   // TABLE ERRORS
   logic                      read_error;
@@ -114,9 +115,11 @@ module ndp_flow
       .interval   (cfg.sweep_interval),
       .bucket_log2(cfg.bucket_log2),
       .pause      (!cfg.enable || table_error_q || clear_busy),
+      .now        (now),
       .valid      (sweep_valid),
       .ready      (sweep_ready),
       .bucket     (sweep_bucket),
+      .marking    (sweep_marking),
       .taken      (sweep_taken),
       .refused    (sweep_refused)
   );
@@ -169,6 +172,7 @@ module ndp_flow
       .rst_n       (rst_n),
       .cfg         (cfg),
       .now         (now),
+      .sweep_marking(sweep_marking),
       .from_tags   (tags_out),
       .to_tags     (mshr_view),
       .mshr_reading(mshr_reading),

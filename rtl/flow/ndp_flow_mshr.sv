@@ -7,6 +7,7 @@ module ndp_flow_mshr
     input logic              rst_n,
     input cfg_t              cfg,
     input logic [TIME_W-1:0] now,
+    input logic              sweep_marking,  // a visit taken now belongs to a marking pass
 
     // SET PIPELINE
     input  tags_out_t              from_tags,
@@ -142,7 +143,10 @@ module ndp_flow_mshr
   logic        [           1:0] res_way;
   flow_state_e                  res_way_state;
   logic        [    TIME_W-1:0] res_way_last;
+  logic                         res_way_mark;
   logic        [      WAYS-1:0] res_aged;
+  logic        [      WAYS-1:0] res_live;
+  logic        [ WAYS-1:0][7:0] res_low;
 
   // READ CHANNEL
   logic                         copy_we;
@@ -168,6 +172,7 @@ module ndp_flow_mshr
         .rst_n         (rst_n),
         .fail_closed   (cfg.fail_closed),
         .now           (now),
+        .sweep_marking (sweep_marking),
         .from_tags     (from_tags),
         .wb            (wb),
         .table_error   (table_error),
@@ -191,7 +196,10 @@ module ndp_flow_mshr
         .res_way       (res_way),
         .res_way_state (res_way_state),
         .res_way_last  (res_way_last),
+        .res_way_mark  (res_way_mark),
         .res_aged      (res_aged),
+        .res_live      (res_live),
+        .res_low       (res_low),
         .busy          (mshr_valid[m]),
         .walk          (mshr_walk[m]),
         .reading_bucket(mshr_reading[m]),
@@ -413,7 +421,10 @@ module ndp_flow_mshr
       .way        (res_way),
       .way_state  (res_way_state),
       .way_last   (res_way_last),
-      .aged       (res_aged)
+      .way_mark   (res_way_mark),
+      .aged       (res_aged),
+      .live       (res_live),
+      .low        (res_low)
   );
 
   // DRAM READS

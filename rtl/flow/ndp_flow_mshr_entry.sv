@@ -9,6 +9,7 @@ module ndp_flow_mshr_entry
     input logic              rst_n,
     input logic              fail_closed,
     input logic [TIME_W-1:0] now,
+    input logic              sweep_marking,
 
     // SET PIPELINE
     // Outcomes of other MSHRs and the parked descriptor's scan fields are not used.
@@ -43,7 +44,10 @@ module ndp_flow_mshr_entry
     input logic     [       1:0] res_way,
     input flow_state_e           res_way_state,
     input logic     [TIME_W-1:0] res_way_last,
+    input logic                  res_way_mark,
     input logic     [  WAYS-1:0] res_aged,
+    input logic     [  WAYS-1:0] res_live,
+    input logic [WAYS-1:0][ 7:0] res_low,
 
     // STATE
     output logic busy,
@@ -111,6 +115,9 @@ module ndp_flow_mshr_entry
   logic                         forced_q;
   logic        [      WAYS-1:0] sweep_left_q;
   logic        [      WAYS-1:0] sweep_cached_q;
+  logic        [      WAYS-1:0] sweep_mark_q;    // ways in DRAM alone to mark
+  logic        [ WAYS-1:0][7:0] sweep_low_q;
+  logic                         marking_q;
   logic                         fresh_q;
   logic                         pinned_q;
   lk_status_e                   fstatus_q;
@@ -234,6 +241,7 @@ module ndp_flow_mshr_entry
         forced_q <= 1'b0;
         failed_q <= 1'b0;
         sweep_q  <= from_tags.alloc_sweep;
+        marking_q <= from_tags.alloc_sweep && sweep_marking;
         fresh_q  <= 1'b0;
         head_q   <= from_tags.park_slot;
         cnt  = '0;
@@ -250,6 +258,7 @@ module ndp_flow_mshr_entry
           install_q.dway <= wb.dway[from_tags.alloc_slot];
           install_q.state <= wb.tag[from_tags.alloc_slot].state;
           install_q.last_seen <= wb.tag[from_tags.alloc_slot].last_seen;
+          install_q.mark <= wb.tag[from_tags.alloc_slot].rsvd;
           install_q.kind <= FILL_MERGE;
           install_q.wb_slot <= from_tags.alloc_slot;
           install_q.sweep <= 1'b0;
@@ -313,9 +322,16 @@ module ndp_flow_mshr_entry
           end else if (res_valid && res_done_idx == ME && (stale_q || evict_stale)) begin
             st = M_WAIT_WB;
           end else if (res_valid && res_done_idx == ME && sweep_q) begin
+            logic [WAYS-1:0] marked;
+            for (int w = 0; w < WAYS; w++) begin
+              marked[w] = res_low[w][2];
+            end
             st = M_SWEEP;
-            sweep_left_q   <= res_aged | cached_q;
+            sweep_left_q   <= res_aged | (marking_q ? res_live : '0) | cached_q;
             sweep_cached_q <= cached_q;
+            // a marking visit retires the marked ways and marks the others
+            sweep_mark_q   <= marking_q ? res_live & ~res_aged & ~marked : '0;
+            sweep_low_q    <= res_low;
           end else if (res_valid && res_done_idx == ME) begin
             install_q.sweep <= 1'b0;
             cand_q <= res_way;
@@ -326,11 +342,13 @@ module ndp_flow_mshr_entry
               st = M_AR_RECORD;
               install_q.state     <= res_way_state;
               install_q.last_seen <= res_way_last;
+              install_q.mark      <= res_way_mark;
               install_q.kind      <= FILL_FOUND;
             end else if (res_alloc) begin
               st = M_INSTALL;
               install_q.state     <= res_pickup ? FS_ESTABLISHED : FS_SYN_ONLY;
               install_q.last_seen <= now;
+              install_q.mark      <= 1'b0;
               install_q.kind      <= res_pickup ? FILL_PICKUP : FILL_NEW;
               fresh_q             <= 1'b1;
               fstatus_q           <= res_pickup ? LK_PICKUP : LK_NEW;
@@ -414,6 +432,10 @@ module ndp_flow_mshr_entry
             install_q.dway   <= sweep_next;
             install_q.sweep  <= 1'b1;
             install_q.cached <= sweep_cached_q[sweep_next];
+            install_q.marking  <= marking_q;
+            install_q.set_mark <= sweep_mark_q[sweep_next];
+            install_q.state    <= flow_state_e'(sweep_low_q[sweep_next][1:0]);
+            install_q.last_seen <= TIME_W'(sweep_low_q[sweep_next][7:3]);
           end
         end
         M_WALK: begin

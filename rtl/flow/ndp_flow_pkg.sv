@@ -51,6 +51,7 @@ package ndp_flow_pkg;
   typedef struct packed {
     flow_state_e           state;
     logic [TIME_W-1:0]     last_seen;
+    logic                  mark;       // age mark
     logic [PIN_W-1:0]      pin;
     logic [CELL_CNT_W-1:0] cells;
   } way_meta_t;
@@ -67,10 +68,13 @@ package ndp_flow_pkg;
     logic [1:0]          dway;
     flow_state_e         state;
     logic [TIME_W-1:0]   last_seen;
+    logic                mark;       // age mark of the filled way
     fill_kind_e          kind;
     logic [WB_W-1:0]     wb_slot;    // source of a merge
     logic                sweep;      // aging check of one way, no install
     logic                cached;     // the way is judged on chip
+    logic                marking;    // the visit belongs to a marking pass
+    logic                set_mark;   // a way in DRAM alone is marked, not retired
   } install_t;
 
   // REPLAY REQUEST FROM AN MSHR
@@ -189,7 +193,7 @@ package ndp_flow_pkg;
   // WRITE-BACK BUFFER VIEW
   typedef struct packed {
     logic [WB_SLOTS-1:0]                 pending;     // writes not yet answered
-    logic [WB_SLOTS-1:0]                 retire;      // a tag write that frees a way
+    logic [WB_SLOTS-1:0]                 retire;      // a tag write alone, freeing or marking a way
     logic [WB_SLOTS-1:0][BUCKET_W-1:0]   bucket;
     logic [WB_SLOTS-1:0][1:0]            dway;
     bucket_tag_t [WB_SLOTS-1:0]          tag;
@@ -206,15 +210,18 @@ package ndp_flow_pkg;
     bucket_tag_t           tag;
     logic [REST_KEY_W-1:0] key_rest;
     logic                  retire;    // tag write only, the way is freed
+    logic                  mark;      // with retire, byte 0 of the tag alone sets the age mark
   } wb_alloc_t;
 
   function automatic bucket_tag_t make_tag(input logic [TAG_KEY_W-1:0] key,
                                            input flow_state_e state,
-                                           input logic [TIME_W-1:0] last_seen);
+                                           input logic [TIME_W-1:0] last_seen,
+                                           input logic mark);
     bucket_tag_t tag;
     tag           = '0;
     tag.key       = key;
     tag.last_seen = last_seen;
+    tag.rsvd      = mark;
     tag.state     = state;
     return tag;
   endfunction

@@ -38,7 +38,10 @@ module ndp_flow_resolve
     output logic        [       1:0] way,
     output flow_state_e              way_state,
     output logic        [TIME_W-1:0] way_last,
-    output logic        [  WAYS-1:0] aged         // live ways in DRAM alone, idle too long
+    output logic                     way_mark,
+    output logic        [  WAYS-1:0] aged,        // live ways in DRAM alone, idle too long
+    output logic        [  WAYS-1:0] live,        // live ways in DRAM alone
+    output logic        [  WAYS-1:0][7:0] low     // byte 0 of each tag
 );
 
   logic                        compare_valid;
@@ -179,11 +182,13 @@ module ndp_flow_resolve
       end
     end
     for (int w = 0; w < WAYS; w++) begin
-      aged[w] = avail[w] && done_tag[w].state != FS_FREE &&
-          way_aged(done_tag[w].state, done_tag[w].last_seen, now, timeouts);
+      live[w] = avail[w] && done_tag[w].state != FS_FREE;
+      aged[w] = live[w] && way_aged(done_tag[w].state, done_tag[w].last_seen, now, timeouts);
+      low[w]  = done_tag[w][7:0];
     end
     way_state = done_tag[way].state;
     way_last  = done_tag[way].last_seen;
+    way_mark  = done_tag[way].rsvd;
   end
 
 endmodule

@@ -2,16 +2,18 @@
 module ndp_flow_sweep
   import ndp_pkg::*;
 (
-    input logic        clk,
-    input logic        rst_n,
-    input logic [15:0] interval,     // 0 stops the sweep
-    input logic [ 4:0] bucket_log2,
-    input logic        pause,        // disabled, table error or table clear
+    input logic              clk,
+    input logic              rst_n,
+    input logic [      15:0] interval,     // 0 stops the sweep
+    input logic [       4:0] bucket_log2,
+    input logic              pause,        // disabled, table error or table clear
+    input logic [TIME_W-1:0] now,
 
     // VISIT REQUEST TO THE SET PIPELINE
     output logic                valid,
     input  logic                ready,
     output logic [BUCKET_W-1:0] bucket,
+    output logic                marking,   // the visit belongs to a marking pass
 
     // OUTCOME, two cycles after the request is taken
     input logic taken,   // the visit holds the bucket's MSHR
@@ -28,10 +30,21 @@ module ndp_flow_sweep
   logic         [        15:0] wait_q;
   logic         [BUCKET_W-1:0] bucket_q;
   logic         [BUCKET_W-1:0] bucket_mask;
+  logic         [BUCKET_W-1:0] bucket_next;
+  logic                        pass_end;
+
+  // MARKING PASSES
+  logic                        marking_q;
+  logic                        settle_q;     // the pass after a marking pass
+  logic         [  TIME_W:0]   ticks_q;      // since the end of that pass, saturating
+  logic         [TIME_W-1:0]   now_q;
 
   assign bucket_mask = ~({BUCKET_W{1'b1}} << bucket_log2);
+  assign bucket_next = (bucket_q + BUCKET_W'(1)) & bucket_mask;
   assign valid       = state_q == S_ASK && !pause && interval != '0;
   assign bucket      = bucket_q & bucket_mask;
+  assign marking     = marking_q;
+  assign pass_end    = state_q == S_FLY && taken && bucket_next == '0;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -60,7 +73,7 @@ module ndp_flow_sweep
           if (taken) begin
             state_q  <= interval <= 16'd1 ? S_ASK : S_WAIT;
             wait_q   <= 16'd1;
-            bucket_q <= (bucket_q + BUCKET_W'(1)) & bucket_mask;
+            bucket_q <= bucket_next;
           end else if (refused) begin
             state_q <= S_ASK;
           end
@@ -69,6 +82,35 @@ module ndp_flow_sweep
           state_q <= S_WAIT;
         end
       endcase
+    end
+  end
+
+  // A mark is only trusted once every visit of its pass has ended, so the
+  // tick count starts after one more full pass. The visit of a bucket in
+  // that pass takes the MSHR that the marking visit of the bucket held.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      marking_q <= 1'b1;
+      settle_q  <= 1'b0;
+      ticks_q   <= '0;
+      now_q     <= now;
+    end else begin
+      now_q <= now;
+      if (!marking_q && !settle_q && !ticks_q[TIME_W] && now != now_q) begin
+        ticks_q <= ticks_q + (TIME_W + 1)'(1);
+      end
+      if (pass_end) begin
+        if (marking_q) begin
+          marking_q <= 1'b0;
+          settle_q  <= 1'b1;
+        end else if (settle_q) begin
+          settle_q <= 1'b0;
+          ticks_q  <= '0;
+        end else if (ticks_q[TIME_W]) begin
+          marking_q <= 1'b1;
+          ticks_q   <= '0;
+        end
+      end
     end
   end
 

@@ -120,7 +120,9 @@ module ndp_flow_tags
   logic                     sweep_op;
   logic      [         1:0] sweep_way;
   logic                     sweep_retire;
+  logic                     sweep_write;
   logic                     sweep_go;
+  logic                     sweep_mark;
   logic      [WB_SLOTS-1:0] wb_live;
   logic      [         1:0] victim;
   logic                     victim_valid;
@@ -311,11 +313,13 @@ module ndp_flow_tags
       .sweep_op    (sweep_op),
       .sweep_way   (sweep_way),
       .sweep_retire(sweep_retire),
+      .sweep_write (sweep_write),
       .sweep_go    (sweep_go),
+      .sweep_mark  (sweep_mark),
       .wb_alloc    (wb_alloc)
   );
 
-  assign aged_evt = sweep_go;
+  assign aged_evt = sweep_go && sweep_retire;
   assign wb_alloc_en = (evict_en && victim_dirty) || sweep_go;
 
   // NEW LOOKUP OUTCOME
@@ -414,7 +418,7 @@ module ndp_flow_tags
   assign to_mshr.replay_key = stage2.desc.key;
   assign to_mshr.replay_syn = stage2.desc.flags[TCP_SYN] && !stage2.desc.flags[TCP_ACK];
   assign to_mshr.install_done = stage2.op == OP_INSTALL;
-  assign to_mshr.install_ok = sweep_op ? !sweep_retire || wb.free_valid : install_take;
+  assign to_mshr.install_ok = sweep_op ? !sweep_write || wb.free_valid : install_take;
   assign to_mshr.install_mshr = stage2.install.mshr;
   assign to_mshr.evict_en = evict_en;
   assign to_mshr.evict_bucket = stage2_tag.way[victim].bucket;
@@ -438,6 +442,8 @@ module ndp_flow_tags
       .victim      (victim),
       .victim_valid(victim_valid),
       .victim_dirty(victim_dirty),
+      .sweep_mark  (sweep_mark),
+      .sweep_way   (sweep_way),
       .wb_free_slot(wb.free_slot),
       .tag_we      (tag_we),
       .tag_wdata   (tag_wdata),

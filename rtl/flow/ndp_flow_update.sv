@@ -21,6 +21,8 @@ module ndp_flow_update
     input logic      [     1:0] victim,
     input logic                 victim_valid,
     input logic                 victim_dirty,
+    input logic                 sweep_mark,
+    input logic      [     1:0] sweep_way,
     input logic      [WB_W-1:0] wb_free_slot,
 
     // ARRAY WRITES
@@ -75,6 +77,7 @@ module ndp_flow_update
             meta_wdata.way[hit_way].pin = meta.way[hit_way].pin + PIN_W'(1);
           end
           meta_wdata.way[hit_way].last_seen = now;
+          meta_wdata.way[hit_way].mark      = 1'b0;
           meta_wdata.plru                   = plru_touch(meta.plru, hit_way);
         end
       end
@@ -84,6 +87,7 @@ module ndp_flow_update
           tag_we                           = 1'b1;
           meta_wdata.way[victim].state     = stage.install.state;
           meta_wdata.way[victim].last_seen = stage.install.last_seen;
+          meta_wdata.way[victim].mark      = stage.install.mark;
           // The head of the waiting packets is the installed flow, so its pin
           // is taken here to keep the entry from being chosen again before it
           // replays.
@@ -93,6 +97,10 @@ module ndp_flow_update
           tag_wdata.way[victim].key        = install_key;
           tag_wdata.way[victim].bucket     = stage.install.bucket;
           tag_wdata.way[victim].dway       = stage.install.dway;
+        end
+        if (sweep_mark) begin
+          meta_we                        = 1'b1;
+          meta_wdata.way[sweep_way].mark = 1'b1;
         end
       end
       default: begin

@@ -33,7 +33,9 @@ module ndp_flow_victim
     output logic       sweep_op,
     output logic [1:0] sweep_way,
     output logic       sweep_retire,
+    output logic       sweep_write,  // a tag write, retiring or marking
     output logic       sweep_go,
+    output logic       sweep_mark,   // a cached way takes the age mark on chip
 
     output wb_alloc_t wb_alloc
 );
@@ -45,6 +47,7 @@ module ndp_flow_victim
   logic [     1:0] lru_way;
   logic            victim_found;
   logic [WAYS-1:0] sweep_match;
+  logic            sweep_unpinned;
   logic            sweep_cached_aged;
 
   // VICTIM
@@ -81,9 +84,9 @@ module ndp_flow_victim
   end
 
   // AGING CHECK OF ONE WAY
-  // A cached way is judged by its on-chip state and last-seen time and is
-  // retired only while no packet pins it. A way held in DRAM alone was
-  // judged by the MSHR from the bucket.
+  // A cached way is judged by its on-chip state, last-seen time and age mark
+  // and is retired only while no packet pins it. A way held in DRAM alone was
+  // judged by the MSHR from the bucket, which also chose to mark it instead.
   always_comb begin
     for (int w = 0; w < WAYS; w++) begin
       sweep_match[w] = set_valid[w] && tag.way[w].bucket == install.bucket &&
@@ -93,27 +96,37 @@ module ndp_flow_victim
 
   assign sweep_op = op == OP_INSTALL && install.sweep;
   assign sweep_way = 2'(onehot_index(64'(sweep_match)));
-  assign sweep_cached_aged = |sweep_match && meta.way[sweep_way].pin == '0 && way_aged(
-      meta.way[sweep_way].state, meta.way[sweep_way].last_seen, now, timeouts
-  );
-  assign sweep_retire = sweep_op && (install.cached ? sweep_cached_aged : 1'b1);
-  assign sweep_go = sweep_retire && wb.free_valid;
+  assign sweep_unpinned = |sweep_match && meta.way[sweep_way].pin == '0;
+  assign sweep_cached_aged = sweep_unpinned && (
+      way_aged(meta.way[sweep_way].state, meta.way[sweep_way].last_seen, now, timeouts) ||
+      (install.marking && meta.way[sweep_way].mark));
+  assign sweep_retire = sweep_op && (install.cached ? sweep_cached_aged : !install.set_mark);
+  assign sweep_write = sweep_op && (install.cached ? sweep_cached_aged : 1'b1);
+  assign sweep_go = sweep_write && wb.free_valid;
+  assign sweep_mark = sweep_op && install.cached && install.marking && sweep_unpinned &&
+                      !sweep_cached_aged;
 
   // WRITE-BACK ALLOCATION
   always_comb begin
     wb_alloc.bucket = tag.way[victim].bucket;
     wb_alloc.dway = tag.way[victim].dway;
     wb_alloc.tag = make_tag(
-      tag.way[victim].key[TAG_KEY_W-1:0], meta.way[victim].state, meta.way[victim].last_seen
+      tag.way[victim].key[TAG_KEY_W-1:0], meta.way[victim].state, meta.way[victim].last_seen,
+      meta.way[victim].mark
     );
     wb_alloc.key_rest = tag.way[victim].key[KEY_W-1:TAG_KEY_W];
     wb_alloc.retire = 1'b0;
+    wb_alloc.mark = 1'b0;
     if (sweep_op) begin
       wb_alloc.bucket   = install.bucket;
       wb_alloc.dway     = install.dway;
       wb_alloc.tag      = '0;
       wb_alloc.key_rest = '0;
       wb_alloc.retire   = 1'b1;
+      if (!install.cached && install.set_mark) begin
+        wb_alloc.tag  = make_tag('0, install.state, install.last_seen, 1'b1);
+        wb_alloc.mark = 1'b1;
+      end
     end
   end
 

@@ -92,6 +92,7 @@ module ndp_flow_wb
   logic          [            1:0] slot_dway_q    [WB_SLOTS];
   bucket_tag_t                     slot_tag_q     [WB_SLOTS];
   logic          [   WB_SLOTS-1:0] slot_retire_q;
+  logic          [   WB_SLOTS-1:0] slot_mark_q;
   logic          [ REST_KEY_W-1:0] slot_rest_q    [WB_SLOTS];
 
   engine_state_e                   engine_q;
@@ -254,6 +255,7 @@ module ndp_flow_wb
         slot_dway_q[free_slot]   <= alloc.dway;
         slot_tag_q[free_slot]    <= alloc.tag;
         slot_retire_q[free_slot] <= alloc.retire;
+        slot_mark_q[free_slot]   <= alloc.mark;
         if (alloc.retire) begin
           slot_state_q[free_slot] <= W_SEND;
         end
@@ -388,6 +390,11 @@ module ndp_flow_wb
         end else begin
           wdata = {{TAG_W{1'b0}}, slot_tag_q[engine_slot_q]};
           wstrb = {{(KEEP_W / 2) {1'b0}}, {(KEEP_W / 2) {1'b1}}};
+        end
+        // An age mark writes the tag's first byte alone, because the slot
+        // holds no key.
+        if (slot_mark_q[engine_slot_q]) begin
+          wstrb = KEEP_W'(1) << (slot_dway_q[engine_slot_q][0] ? KEEP_W / 2 : 0);
         end
       end
       E_AW_CLEAR: begin
