@@ -112,6 +112,7 @@ class FlowBench:
         self.touched = {}
         self.failing = False                  # after a table error, misses take the table-full outcome
         self.retired = []                     # keys of ways freed by the aging sweep
+        self.marks = 0                        # age marks written to DRAM tags
 
     # SET-UP
     async def start(self, watchdog_cycles=200000):
@@ -541,11 +542,18 @@ class FlowBench:
                 for half in range(2):
                     if not strobe >> (32 * half) & 0xFFFFFFFF:
                         continue
-                    assert strobe >> (32 * half) & 0xFFFFFFFF == 0xFFFFFFFF, "partial tag strobe"
+                    lanes = strobe >> (32 * half) & 0xFFFFFFFF
+                    assert lanes in (1, 0xFFFFFFFF), f"tag strobe {lanes:#x}"
                     way = (address % 128) // 64 * 2 + beat * 2 + half
                     tag = BUCKET_TAG.unpack(int.from_bytes(word[32 * half:32 * half + 32], "little"))
                     key = self.ways.get(bucket, [None] * 4)[way]
                     assert key is not None, f"tag write to free way {way} of bucket {bucket}"
+                    if lanes == 1:
+                        assert key not in self.holder.values(), f"age mark of cached way {way}"
+                        assert tag["rsvd"] == 1 and tag["state"] == self.flows[key].state, \
+                            f"age mark of bucket {bucket} way {way}: first byte {word[32 * half]:#x}"
+                        self.marks += 1
+                        continue
                     if tag["state"] == FS_FREE:
                         self.retire(bucket, way, key)
                         continue

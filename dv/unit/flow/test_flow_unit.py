@@ -655,3 +655,51 @@ async def test_sweep_meets_miss(dut):
     assert all(packet.result["status"] == T.LK_NEW for packet in packets[1:])
     bucket_reads = bench.dram.read_log[reads:].count(bench.cfg["bucket_base"] + 128 * bucket)
     assert bucket_reads >= 2, "the misses did not wait for the visit"
+
+
+@cocotb.test()
+async def test_sweep_largest_timeout(dut):
+    """At timeouts of 16'hFFFF the modulo rule never fires, so only the age mark retires a way."""
+    bench = FlowBench(dut, seed=45, bucket_log2=T.SET_W + 1, dram_latency=(4, 20))
+    await bench.start(watchdog_cycles=700000)
+    bucket = bench.rng.randrange(16)
+    retire_times = {}
+    retire = bench.retire
+
+    def timed_retire(bucket, way, key):
+        retire_times[key] = bench.cycles.now
+        retire(bucket, way, key)
+    bench.retire = timed_retire
+
+    # a way in DRAM alone, idle cached ways of the other bucket of its set, and a
+    # cached way that keeps getting hits
+    quiet = {}
+    quiet_since = bench.cycles.now
+    dram_flow = await new_flow_in_state(bench, bucket, FS_ESTABLISHED)
+    quiet[dram_flow.key] = quiet_since
+    quiet_since = bench.cycles.now
+    await evict_with_pool(bench, bucket)
+    assert not bench.cached(dram_flow.key)
+    for key in bench.pool[1:]:
+        quiet[key] = quiet_since
+    busy = bench.pool[0]
+    assert all(bench.cached(key) for key in bench.pool)
+
+    set_sweep(bench, 1, est=0xFFFF, syn=0xFFFF, closed=0xFFFF)
+    limit = bench.cycles.now + 4 * 0x10000
+    while bench.cycles.now < limit and not all(key in retire_times for key in quiet):
+        await bench.wait_packets([bench.send(busy, ACK)])
+        await bench.clocks(4096)
+    set_sweep(bench, 0)
+    await bench.clocks(300)
+    await bench.drain()
+
+    missing = [f"{key:#x}" for key in quiet if key not in retire_times]
+    assert not missing, f"idle ways not retired at the largest timeout: {missing}"
+    for key, since in quiet.items():
+        assert retire_times[key] - since > 0xFFFF, \
+            f"way {key:#x} retired {retire_times[key] - since} cycles after its last packet"
+    assert busy not in retire_times, "a way with a hit every 4,096 ticks was retired"
+    assert bench.marks >= 1, "the way in DRAM alone took no age mark"
+    assert bench.aged_events == len(bench.retired)
+    bench.check_events()
