@@ -365,9 +365,14 @@ Rows D1 to D12 are what it could show.
      - With one sweep pass of exactly 2^16 ticks, a dead flow is seen at the
        same idle time on every visit and never retired.
      - minor
-     - Software keeps the timeout plus one sweep pass under 2^16 ticks (a
-       rule of the specification).
-     - Aging sweep section of the specification.
+     - A marking pass of the sweep, at least 2^16 ticks after the previous
+       one, sets an age mark in the tag of every way that it does not
+       retire, and a hit clears it. A way that still carries its mark at the
+       next marking pass is retired whatever its timeout, so no register
+       value keeps a dead flow alive.
+     - ``test_flow_unit.test_sweep_largest_timeout`` (a way in DRAM and idle
+       cached ways retired at timeouts of 16'hFFFF, a way with regular hits
+       kept).
    * - D7
      - A coalesced retransmission that fills a gap and overlaps a held
        segment, or a gap filler refused by the per-flow cap because held

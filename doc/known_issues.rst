@@ -219,6 +219,12 @@ Limits of the specification
 * An honoured RST is forwarded with its payload, which is never scanned,
   because the TCP rules give an RST no data job. A receiver that delivers
   RST data gets bytes that were not scanned. No test covers it.
-* Software keeps the idle timeout plus one sweep pass under 2^16 ticks, or
-  a dead flow is seen at the same idle time on every visit and never
-  retired (review row D6).
+* Where the timeout plus the time between two visits of a bucket is 2^16
+  ticks or more, only the age mark retires a dead flow, which can then live
+  for two marking rounds, about 2^17 ticks and seven passes (review row D6).
+* A mark is trusted from the end of the pass after its marking pass,
+  because every bucket's visit in that pass waits for the marking visit's
+  MSHR. A ``BUCKET_LOG2`` made smaller without a table clear drops the
+  higher buckets from that pass, so a marking visit still waiting on its
+  bucket's write-backs is not covered. No test changes ``BUCKET_LOG2`` with
+  the sweep running.

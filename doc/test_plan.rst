@@ -824,7 +824,9 @@ Unit tests
        pending, with a miss of the same bucket waiting for it; the aging
        sweep retiring SYN-only, established and closed ways by their
        timeouts, a cached way, skipping a pinned way, and meeting misses of
-       the bucket it visits
+       the bucket it visits, and at timeouts of 16'hFFFF retiring a way in
+       DRAM and idle cached ways by their age marks while a way with a hit
+       every 4,096 ticks stays
    * - ``dv/unit/scan``
      - the DFA loop byte by byte across packets against a Python DFA, match
        lists and actions, CRC-32C records, blocked directions, generation
