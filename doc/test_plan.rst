@@ -369,6 +369,17 @@ Top-level tests
      - 30% random-tuple SYNs among the line-rate IMIX (see Targets)
    * - ``test_targets.CachedLatencyTest``
      - the latency target, timed from the port handshakes (see Targets)
+   * - ``test_misses.EveryPacketMissesTest``
+     - the miss budget of the builds, with every data packet a miss at the
+       line rate. Eight established flows to each cache set (8,192 flows,
+       small build 2,048) send in a fixed rotation, one flow of every set in
+       turn, so a flow comes round only after seven installs in its set.
+       4,096 60-byte frames (small: 2,304, a rotation and a quarter), then
+       1,024 IMIX frames (small: 512), with DRAM reads after 40 cycles and
+       no backpressure. It fails on an ingress stall, a frame not forwarded,
+       a hit or a scoreboard error. A miss counts as in flight from the
+       address handshake of its bucket read to the last beat of its record
+       read, both under its MSHR's ID (see Targets)
    * - ``test_races.FailedMissOrderTest``
      - ten packets parked on a miss whose record read returns SLVERR, and more
        packets of the flow arriving as the parked ones go untracked: the
@@ -798,6 +809,23 @@ with other jobs. The wall time is the test's own.
      - ``test_swap.SwapPauseRandomSynTest``
      - the same
      - 4,108 cycles (large, 139 s), 4,105 (small), no drop, no stall
+   * - every packet a miss at line rate, 60-byte frames then IMIX
+     - large
+     - ``test_misses.EveryPacketMissesTest``
+     - no ingress stall, every frame forwarded, no hit
+     - fails (known failure): the 4,096 60-byte frames, offered over 22,020
+       cycles, took 79,193 cycles with 74,130 of ingress stall, and all were
+       forwarded as misses with no hit, up to 32 misses in flight (mean
+       4.9), 96 cycles a miss. The 1,024 IMIX frames passed with up to 10
+       in flight (mean 3.9). 452 s, 297 s of CPU
+   * - the same
+     - small
+     - ``test_misses.EveryPacketMissesTest``
+     - the same
+     - 2,304 of 2,304 60-byte frames forwarded as misses with no stall and
+       no hit, up to 4 misses in flight (mean 3.5), 95 cycles a miss. 512 of
+       512 IMIX frames likewise, up to 4 in flight (mean 0.8). 92 s, 73 s of
+       CPU
 
 The large IMIX run takes far longer than the few minutes we aim at. The
 simulation model sets its time: with the block idle and no test monitor
