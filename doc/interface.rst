@@ -655,9 +655,35 @@ flow state. The rules apply in this order.
    ``scan_reset`` set, the state becomes SYN-only, and rule 3 applies. Any
    other segment: ``CLOSED``.
 #. RST. Honoured when *d* is synchronized and seq = N[d], or when *d* is not
-   synchronized, ACK is set and ack = N[o]. An honoured RST is forwarded and
-   closes the flow. An RST with N[d] < seq <= W[d] is out of order (held).
-   Any other RST: ``RST_INEXACT``.
+   synchronized, ACK is set and ack = N[o]. An honoured RST closes the flow
+   when it is classed, and its ACK, window and FIN are not processed. An RST
+   with N[d] < seq <= W[d] is out of order (held). Any other RST:
+   ``RST_INEXACT``.
+
+   An honoured RST without data is forwarded unscanned. The payload of an
+   honoured RST is in-order data: its job is scanned before its verdict,
+   from its direction's DFA state as for any in-order segment of the
+   direction (a new connection's reset scan part or a flagged restart
+   included), and the verdict decides the packet as follows.
+
+   * No match, or alert matches only: the RST is forwarded, with one match
+     alert for each match.
+   * A drop match: the RST is dropped with ``RULE``.
+   * A block match: the RST is dropped with ``RULE`` and its direction is
+     blocked at the block point.
+   * A reset match: the RST is dropped with ``RULE`` and the flow is reset
+     as by any reset verdict (the reset-flow command and two RSTs, see RST
+     generation).
+   * A blocked direction, or scanning halted: ``BLOCKED`` or ``NO_IMAGE``,
+     as for any job with payload (see Engines and verdicts).
+
+   The flow closes in every case. ndp_tcp writes the flow state when it
+   classes the RST, ahead of the scan, in the same way as it moves N for an
+   in-order segment that a rule then drops. Later segments of the flow take
+   ``CLOSED`` (or ``RESET_FLOW`` after a reset verdict), and the held
+   segments of both directions are freed with ``CLOSED``. The data of an
+   RST takes no record slot and does not move N[d], and neither W[d] nor
+   the per-flow cap is checked against it.
 #. SYN.
 
    * The first SYN of a flow synchronizes *d*: N[d] = seq + 1 + len (+1 with
@@ -703,7 +729,8 @@ flow state. The rules apply in this order.
    every record of *o* that ends at or before ack is retired, and *o*'s FIN
    is acknowledged when ack = N[o] after a FIN.
 #. State. SYN-only becomes established when both SYNs are acknowledged. A
-   flow closes when both FINs are acknowledged or on an honoured RST.
+   flow closes when both FINs are acknowledged, or when an honoured RST is
+   classed, whatever the RST's verdict.
 
 Zero-payload segments that are forwarded still pass through their
 direction's queue, so they keep their order with the data.
@@ -796,7 +823,9 @@ the context as written by every segment accepted before it:
 
 * In order: accepted like any in-order segment, queued behind the segment
   that released it, and it releases the next head in turn. An RST at the
-  end of the gap is honoured here and closes the flow.
+  end of the gap is honoured here and closes the flow, and its data, if
+  any, is scanned and decides its packet as rule 2 of the TCP classes
+  gives.
 * Still beyond N: dropped with ``OOO_TABLE``. A segment is never held
   twice.
 * Below N, because a later copy of the data was accepted first: a verifiable
@@ -819,7 +848,7 @@ Close and timeout
 
 * A segment whose acceptance closes the flow (an honoured RST, or the ACK of
   the second FIN) frees the held segments of both directions of its flow
-  with reason ``CLOSED`` (review case C4). A reset rule does the same when
+  with reason ``CLOSED`` (review case C4), whatever its own verdict. A reset rule does the same when
   its reset-flow command reaches ndp_tcp, so every segment held before that
   is freed.
 * Each direction keeps the time tick at which its first segment was taken
@@ -984,6 +1013,9 @@ sequence number of the byte that completed the match).
 * Reset also sends the flow to closed and drops every later packet of both
   directions with ``RESET_FLOW`` until the entry is refilled or a new
   connection starts. Two RSTs are sent (see RST generation).
+
+The data of an honoured RST is scanned and decided in the same way, and
+its flow closes whatever the verdict (TCP classes, rule 2).
 
 The blocked rule is applied before any other: a job of a blocked direction
 that carries payload or a FIN is dropped with ``BLOCKED`` and not scanned; a
