@@ -133,6 +133,13 @@ module ndp_tcp_chk
     job_valid && job_data.rec_write |->
     (job_data.kind == SK_INORDER) && (job_data.pay_len != '0));
 
+  // An honoured RST with data is scanned in order and takes no record.
+  a_rst_data :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    job_valid && !job_data.pseudo && !job_data.hold && job_data.flags[TCP_RST] &&
+    (job_data.pay_len != '0) |-> (job_data.kind == SK_INORDER) && !job_data.rec_write &&
+    job_data.closes);
+
   // RETRANSMISSIONS
   // Only the cell count of the entry may change.
   a_retrans_no_state :

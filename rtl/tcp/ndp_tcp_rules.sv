@@ -296,9 +296,11 @@ module ndp_tcp_rules
   // JOB
   scan_kind_e kind;
 
+  // The data of an honoured RST is in order and scanned like any other, but
+  // it takes no record, since the flow closes with it.
   always_comb begin
     kind = SK_EMPTY;
-    if ((opens || (seg_class == CL_IN_ORDER)) && has_data) begin
+    if ((opens || (seg_class == CL_IN_ORDER) || (seg_class == CL_RST)) && has_data) begin
       kind = SK_INORDER;
     end else if (seg_class == CL_RETRANS) begin
       kind = SK_RETRANS;
