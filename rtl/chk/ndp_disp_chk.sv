@@ -49,7 +49,25 @@ module ndp_disp_chk
     // FRESH ENTRIES
     input logic               fill_valid,
     input logic [ENTRY_W-1:0] fill_entry,
-    input logic               enq_gate
+    input logic               enq_gate,
+
+    // PICK INDICES
+    input logic                              rd_pick_load,
+    input logic [$clog2(ENGINES + 1)-1:0]    rd_pick_slot,
+    input logic                              rd_done_valid,
+    input logic [$clog2(ENGINES + 1)-1:0]    rd_done_slot,
+    input logic                              ld_pick_load,
+    input logic [             SLOT_W-1:0]    ld_pick_slot,
+    input logic                              ld_done_valid,
+    input logic [             SLOT_W-1:0]    ld_done_slot,
+    input logic                              st_pick_load,
+    input logic [             SLOT_W-1:0]    st_pick_slot,
+    input logic                              st_done_valid,
+    input logic [             SLOT_W-1:0]    st_done_slot,
+    input logic                              wake_pick_load,
+    input logic [           PSEUDO_W-1:0]    wake_pick_slot,
+    input logic                              wake_done_valid,
+    input logic [           PSEUDO_W-1:0]    wake_done_slot
 );
 
   // ONE ENGINE PER DIRECTION
@@ -383,6 +401,41 @@ module ndp_disp_chk
       st_entry
   ));
 
+  // PICK INDICES
+  // Every slot index that reads a request or marks a response names one of
+  // the pick's requesters.
+  a_rd_pick_slot :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    rd_pick_load |-> 32'(rd_pick_slot) < ENGINES + 1);
+
+  a_rd_done_slot :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    rd_done_valid |-> 32'(rd_done_slot) < ENGINES + 1);
+
+  a_ld_pick_slot :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    ld_pick_load |-> 32'(ld_pick_slot) < ENGINES);
+
+  a_ld_done_slot :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    ld_done_valid |-> 32'(ld_done_slot) < ENGINES);
+
+  a_st_pick_slot :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    st_pick_load |-> 32'(st_pick_slot) < ENGINES);
+
+  a_st_done_slot :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    st_done_valid |-> 32'(st_done_slot) < ENGINES);
+
+  a_wake_pick_slot :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    wake_pick_load |-> 32'(wake_pick_slot) < PSEUDO_DIRS);
+
+  a_wake_done_slot :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    wake_done_valid |-> 32'(wake_done_slot) < PSEUDO_DIRS);
+
 endmodule
 
 bind ndp_disp ndp_disp_chk u_ndp_disp_chk (
@@ -422,5 +475,21 @@ bind ndp_disp ndp_disp_chk u_ndp_disp_chk (
     .release_dir   (eng.release_dir),
     .fill_valid    (fill_valid),
     .fill_entry    (fill_entry),
-    .enq_gate      (q_req.gate)
+    .enq_gate      (q_req.gate),
+    .rd_pick_load   (u_rd_pick.load),
+    .rd_pick_slot   (u_rd_pick.pick_slot),
+    .rd_done_valid  (u_rd_pick.done_valid),
+    .rd_done_slot   (u_rd_pick.done_slot),
+    .ld_pick_load   (u_ld_pick.load),
+    .ld_pick_slot   (u_ld_pick.pick_slot),
+    .ld_done_valid  (u_ld_pick.done_valid),
+    .ld_done_slot   (u_ld_pick.done_slot),
+    .st_pick_load   (u_st_pick.load),
+    .st_pick_slot   (u_st_pick.pick_slot),
+    .st_done_valid  (u_st_pick.done_valid),
+    .st_done_slot   (u_st_pick.done_slot),
+    .wake_pick_load (u_order.u_wake_pick.load),
+    .wake_pick_slot (u_order.u_wake_pick.pick_slot),
+    .wake_done_valid(u_order.u_wake_pick.done_valid),
+    .wake_done_slot (u_order.u_wake_pick.done_slot)
 );

@@ -22,12 +22,18 @@ module ndp_disp_pick
     output logic                         tag_valid   // a response is owed
 );
 
-  logic              load;
-  logic              tag_ready;
-  logic [     N-1:0] pick;
-  logic [SLOT_W-1:0] pick_slot;
-  logic [SLOT_W-1:0] done_slot;
-  logic              done_valid;
+  localparam int SLOTS = 2 ** SLOT_W;  // every value of a slot index
+
+  logic                          load;
+  logic                          tag_ready;
+  logic [     N-1:0]             pick;
+  logic [SLOT_W-1:0]             pick_slot;
+  logic [SLOT_W-1:0]             done_slot;
+  logic                          done_valid;
+  logic [ SLOTS-1:0][WIDTH-1:0]  req_table;
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [ SLOTS-1:0]             done_table;  // entries from N up are never set
+  /* verilator lint_on UNUSEDSIGNAL */
 
   assign load = (!out_valid || out_ready) && space && tag_ready && (|req);
 
@@ -45,6 +51,13 @@ module ndp_disp_pick
   assign grant     = load ? pick : '0;
 
   // REQUEST STAGE
+  // The table spans every value of the slot index, so a read never passes
+  // its end when N is not a power of two. The extra entries read zero.
+  always_comb begin
+    req_table        = '0;
+    req_table[N-1:0] = req_data;
+  end
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       out_valid <= 1'b0;
@@ -57,7 +70,7 @@ module ndp_disp_pick
 
   always_ff @(posedge clk) begin
     if (load) begin
-      out_data <= req_data[pick_slot];
+      out_data <= req_table[pick_slot];
       out_slot <= pick_slot;
     end
   end
@@ -97,8 +110,10 @@ module ndp_disp_pick
   end
 
   always_comb begin
-    done            = '0;
-    done[done_slot] = done_valid;
+    done_table            = '0;
+    done_table[done_slot] = done_valid;
   end
+
+  assign done = done_table[N-1:0];
 
 endmodule
