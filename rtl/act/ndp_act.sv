@@ -184,17 +184,17 @@ module ndp_act
   logic       [   DROP_CNT_W-1:0] drop_count;
 
   // CLASS POLICY
-  // Closed, cap, out-of-order, rule, blocked, reset-flow and no-image frames
-  // are always dropped, whatever their host bit says.
-  function automatic logic to_host(input logic [REASONS-1:0] class_host, input reason_e reason);
-    if (reason >= RSN_CLOSED && reason <= RSN_NO_IMAGE) begin
-      return 1'b0;
-    end
-    if (int'(reason) >= REASONS) begin
-      return 1'b0;
-    end
-    return class_host[reason];
-  endfunction
+  // Reasons from CLOSED up are always dropped, whatever their host bit says.
+  // Only the host bits below CLOSED are read, through the reason's low bits.
+  localparam int HOST_REASON_W = $clog2(int'(RSN_CLOSED));
+
+  logic [2**HOST_REASON_W-1:0] host_bits;
+  logic [   HOST_REASON_W-1:0] host_index;
+  logic                        host_bit;
+
+  assign host_bits  = cfg.class_host[2**HOST_REASON_W-1:0];
+  assign host_index = commit.reason[HOST_REASON_W-1:0];
+  assign host_bit   = (commit.reason < RSN_CLOSED) && host_bits[host_index];
 
   // INPUT ITEMS
   assign verdict_in = verdict.data;
@@ -371,7 +371,7 @@ module ndp_act
           fate_reason = RSN_NONE;
         end
         VD_DROP:  fate = FATE_DROP;
-        VD_CLASS: fate = to_host(cfg.class_host, commit.reason) ? FATE_HOST : FATE_DROP;
+        VD_CLASS: fate = host_bit ? FATE_HOST : FATE_DROP;
         default:  fate = FATE_DROP;
       endcase
     end

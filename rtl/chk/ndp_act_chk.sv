@@ -62,7 +62,10 @@ module ndp_act_chk
     input logic [$clog2(RST_DEPTH+1)-1:0] rst_req_count,
     input logic                           rst_end_valid,
     input logic [$clog2(RST_DEPTH+1)-1:0] rst_end_count,
-    input logic                           tx_rst
+    input logic                           tx_rst,
+
+    input reason_e                                commit_reason,
+    input logic    [$clog2(int'(RSN_CLOSED))-1:0] host_index
 );
 
   localparam int KEEP_CNT_W = $clog2(KEEP_W + 1);
@@ -227,6 +230,15 @@ module ndp_act_chk
   a_lost_count_range :
   assert property (@(posedge clk) disable iff (!rst_n) lost_count != '1);
 
+  // CLASS POLICY INDEX
+  a_commit_reason :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    commit_valid |-> 32'(commit_reason) < REASONS);
+
+  a_host_index :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    commit_valid |-> 32'(host_index) < REASONS);
+
 endmodule
 
 bind ndp_act ndp_act_chk u_act_chk (
@@ -282,5 +294,7 @@ bind ndp_act ndp_act_chk u_act_chk (
     .rst_req_count   (u_rst.req_count),
     .rst_end_valid   (u_rst.end_valid),
     .rst_end_count   (u_rst.u_ends.count),
-    .tx_rst          (u_egress.out_rst)
+    .tx_rst          (u_egress.out_rst),
+    .commit_reason   (commit.reason),
+    .host_index      (host_index)
 );
