@@ -848,9 +848,9 @@ Close and timeout
 
 * A segment whose acceptance closes the flow (an honoured RST, or the ACK of
   the second FIN) frees the held segments of both directions of its flow
-  with reason ``CLOSED`` (review case C4), whatever its own verdict. A reset rule does the same when
-  its reset-flow command reaches ndp_tcp, so every segment held before that
-  is freed.
+  with reason ``CLOSED`` (review case C4), whatever its own verdict. A
+  reset rule does the same when its reset-flow command reaches ndp_tcp, so
+  every segment held before that is freed.
 * Each direction keeps the time tick at which its first segment was taken
   in, renewed at every release from it. When the current tick minus that
   tick, modulo 2^16, is greater than ``TIMEOUT_HOLD``, every segment of the

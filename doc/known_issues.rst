@@ -106,6 +106,10 @@ Verification gaps
   appears on several nearby lines can drift onto the wrong line when rows are
   moved, as M25 once did.
 * ``ndp_tcp_rules`` keeps a local loop that may be a one-hot-to-index copy.
+* The reference model still forwards the data of an honoured RST unscanned,
+  as the TCP classes gave it before that data was scanned, and no committed
+  test sends an RST whose data matches a rule. The scan of RST data is
+  therefore not checked against the model.
 * The Murphi models were not run again after the aging sweep and the
   write-back merge were built. ``doc/model.rst`` says where the sweep of the
   RTL differs from the model.
@@ -168,10 +172,6 @@ the requirements. The best figure of each unit:
   the netlist. Synthesis gives some registers without a reset a constant
   power-up value, so those bits cannot be X in the netlist, and the target
   also runs the start-up check on the RTL.
-* Synthesis warns of two reads that can go past an array's end, where
-  simulation gives X and the netlist any value: ``req_data[pick_slot]`` in
-  ``ndp_disp_pick`` (5 entries) and ``class_host[reason]`` in ``ndp_act``,
-  which a range check guards. Whether the first can happen was not traced.
 
 Timing
 ------
@@ -216,9 +216,6 @@ Limits of the specification
   its flow with two RSTs, so egress can need about twice the line rate and
   ingress is back-pressured. The 4,300-cycle pause bound holds only for
   loads without an error response.
-* An honoured RST is forwarded with its payload, which is never scanned,
-  because the TCP rules give an RST no data job. A receiver that delivers
-  RST data gets bytes that were not scanned. No test covers it.
 * Software keeps the idle timeout plus one sweep pass under 2^16 ticks, or
   a dead flow is seen at the same idle time on every visit and never
   retired (review row D6).
