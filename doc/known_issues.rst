@@ -166,6 +166,11 @@ the requirements. The best figure of each unit:
   AXI arbiter in ndp_top was not laid out at all.
 * Equivalence of the routed netlist was proved for ndp_tcp and ndp_parse
   only. The other units have no routed netlist.
+* ``make elab`` still warns of reads that can pass an array's end, where
+  simulation gives X and the netlist any value: ``mem[raddr]`` in
+  ``ndp_ram_1r1w`` (arrays of 257 and 2,056 words in the small build, 1,025
+  and 8,200 in the large one) and ``mem[rd_ptr]`` in ``ndp_fifo`` (20 words,
+  large build). Whether they can happen was not traced.
 * The netlist simulation (``make gate-sim``) covers the small build only:
   the start-up check from X and ``test_flow.HandshakeAlertCloseTest``. It
   runs outside CI because the test takes 32 to 38 minutes and about 6 GB on
