@@ -52,22 +52,22 @@ module ndp_disp_chk
     input logic               enq_gate,
 
     // PICK INDICES
-    input logic                              rd_pick_load,
-    input logic [$clog2(ENGINES + 1)-1:0]    rd_pick_slot,
-    input logic                              rd_done_valid,
-    input logic [$clog2(ENGINES + 1)-1:0]    rd_done_slot,
-    input logic                              ld_pick_load,
-    input logic [             SLOT_W-1:0]    ld_pick_slot,
-    input logic                              ld_done_valid,
-    input logic [             SLOT_W-1:0]    ld_done_slot,
-    input logic                              st_pick_load,
-    input logic [             SLOT_W-1:0]    st_pick_slot,
-    input logic                              st_done_valid,
-    input logic [             SLOT_W-1:0]    st_done_slot,
-    input logic                              wake_pick_load,
-    input logic [           PSEUDO_W-1:0]    wake_pick_slot,
-    input logic                              wake_done_valid,
-    input logic [           PSEUDO_W-1:0]    wake_done_slot
+    input logic                           rd_pick_load,
+    input logic [$clog2(ENGINES + 1)-1:0] rd_pick_slot,
+    input logic                           rd_done,
+    input logic [$clog2(ENGINES + 1)-1:0] rd_done_slot,
+    input logic                           ld_pick_load,
+    input logic [             SLOT_W-1:0] ld_pick_slot,
+    input logic                           ld_done,
+    input logic [             SLOT_W-1:0] ld_done_slot,
+    input logic                           st_pick_load,
+    input logic [             SLOT_W-1:0] st_pick_slot,
+    input logic                           st_done,
+    input logic [             SLOT_W-1:0] st_done_slot,
+    input logic                           wake_pick_load,
+    input logic [           PSEUDO_W-1:0] wake_pick_slot,
+    input logic                           wake_done,
+    input logic [           PSEUDO_W-1:0] wake_done_slot
 );
 
   // ONE ENGINE PER DIRECTION
@@ -409,24 +409,21 @@ module ndp_disp_chk
     rd_pick_load |-> 32'(rd_pick_slot) < ENGINES + 1);
 
   a_rd_done_slot :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    rd_done_valid |-> 32'(rd_done_slot) < ENGINES + 1);
+  assert property (@(posedge clk) disable iff (!rst_n) rd_done |-> 32'(rd_done_slot) < ENGINES + 1);
 
   a_ld_pick_slot :
   assert property (@(posedge clk) disable iff (!rst_n)
     ld_pick_load |-> 32'(ld_pick_slot) < ENGINES);
 
   a_ld_done_slot :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    ld_done_valid |-> 32'(ld_done_slot) < ENGINES);
+  assert property (@(posedge clk) disable iff (!rst_n) ld_done |-> 32'(ld_done_slot) < ENGINES);
 
   a_st_pick_slot :
   assert property (@(posedge clk) disable iff (!rst_n)
     st_pick_load |-> 32'(st_pick_slot) < ENGINES);
 
   a_st_done_slot :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    st_done_valid |-> 32'(st_done_slot) < ENGINES);
+  assert property (@(posedge clk) disable iff (!rst_n) st_done |-> 32'(st_done_slot) < ENGINES);
 
   a_wake_pick_slot :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -434,7 +431,7 @@ module ndp_disp_chk
 
   a_wake_done_slot :
   assert property (@(posedge clk) disable iff (!rst_n)
-    wake_done_valid |-> 32'(wake_done_slot) < PSEUDO_DIRS);
+    wake_done |-> 32'(wake_done_slot) < PSEUDO_DIRS);
 
 endmodule
 
@@ -476,20 +473,20 @@ bind ndp_disp ndp_disp_chk u_ndp_disp_chk (
     .fill_valid    (fill_valid),
     .fill_entry    (fill_entry),
     .enq_gate      (q_req.gate),
-    .rd_pick_load   (u_rd_pick.load),
-    .rd_pick_slot   (u_rd_pick.pick_slot),
-    .rd_done_valid  (u_rd_pick.done_valid),
-    .rd_done_slot   (u_rd_pick.done_slot),
-    .ld_pick_load   (u_ld_pick.load),
-    .ld_pick_slot   (u_ld_pick.pick_slot),
-    .ld_done_valid  (u_ld_pick.done_valid),
-    .ld_done_slot   (u_ld_pick.done_slot),
-    .st_pick_load   (u_st_pick.load),
-    .st_pick_slot   (u_st_pick.pick_slot),
-    .st_done_valid  (u_st_pick.done_valid),
-    .st_done_slot   (u_st_pick.done_slot),
-    .wake_pick_load (u_order.u_wake_pick.load),
-    .wake_pick_slot (u_order.u_wake_pick.pick_slot),
-    .wake_done_valid(u_order.u_wake_pick.done_valid),
-    .wake_done_slot (u_order.u_wake_pick.done_slot)
+    .rd_pick_load  (u_rd_pick.load),
+    .rd_pick_slot  (u_rd_pick.pick_slot),
+    .rd_done       (u_rd_pick.done_valid),
+    .rd_done_slot  (u_rd_pick.done_slot),
+    .ld_pick_load  (u_ld_pick.load),
+    .ld_pick_slot  (u_ld_pick.pick_slot),
+    .ld_done       (u_ld_pick.done_valid),
+    .ld_done_slot  (u_ld_pick.done_slot),
+    .st_pick_load  (u_st_pick.load),
+    .st_pick_slot  (u_st_pick.pick_slot),
+    .st_done       (u_st_pick.done_valid),
+    .st_done_slot  (u_st_pick.done_slot),
+    .wake_pick_load(u_order.u_wake_pick.load),
+    .wake_pick_slot(u_order.u_wake_pick.pick_slot),
+    .wake_done     (u_order.u_wake_pick.done_valid),
+    .wake_done_slot(u_order.u_wake_pick.done_slot)
 );

@@ -24,15 +24,15 @@ module ndp_disp_pick
 
   localparam int SLOTS = 2 ** SLOT_W;  // every value of a slot index
 
-  logic                          load;
-  logic                          tag_ready;
-  logic [     N-1:0]             pick;
-  logic [SLOT_W-1:0]             pick_slot;
-  logic [SLOT_W-1:0]             done_slot;
-  logic                          done_valid;
-  logic [ SLOTS-1:0][WIDTH-1:0]  req_table;
+  logic                         load;
+  logic                         tag_ready;
+  logic [     N-1:0]            pick;
+  logic [SLOT_W-1:0]            pick_slot;
+  logic [SLOT_W-1:0]            done_slot;
+  logic                         done_valid;
+  logic [ SLOTS-1:0][WIDTH-1:0] req_table;
   /* verilator lint_off UNUSEDSIGNAL */
-  logic [ SLOTS-1:0]             done_table;  // entries from N up are never set
+  logic [ SLOTS-1:0]            done_table;  // entries from N up are never set
   /* verilator lint_on UNUSEDSIGNAL */
 
   assign load = (!out_valid || out_ready) && space && tag_ready && (|req);
