@@ -236,8 +236,7 @@ module ndp_act_chk
     commit_valid |-> 32'(commit_reason) < REASONS);
 
   a_host_index :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    commit_valid |-> 32'(host_index) < REASONS);
+  assert property (@(posedge clk) disable iff (!rst_n) commit_valid |-> 32'(host_index) < REASONS);
 
 endmodule
 
