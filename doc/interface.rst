@@ -666,8 +666,8 @@ flow state. The rules apply in this order.
    direction (a new connection's reset scan part or a flagged restart
    included), and the verdict decides the packet as follows.
 
-   * No match, or alert matches only: the RST is forwarded, with one match
-     alert for each match.
+   * No match, or alert matches only: the RST is forwarded and raises its
+     match alerts.
    * A drop match: the RST is dropped with ``RULE``.
    * A block match: the RST is dropped with ``RULE`` and its direction is
      blocked at the block point.
