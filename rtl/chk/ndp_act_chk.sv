@@ -238,6 +238,10 @@ module ndp_act_chk
   a_host_index :
   assert property (@(posedge clk) disable iff (!rst_n) commit_valid |-> 32'(host_index) < REASONS);
 
+  a_host_index_reason :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    commit_valid && (commit_reason < RSN_CLOSED) |-> 32'(host_index) == 32'(commit_reason));
+
 endmodule
 
 bind ndp_act ndp_act_chk u_act_chk (
