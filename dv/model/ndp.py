@@ -669,6 +669,7 @@ class Model:
         position = 0
         while position < len(side) and seq_lt(side[position].span[0], span[0]):
             position += 1
+        seg.raw = self.frame        # a released reset verdict builds its RSTs from its own frame
         side.insert(position, Held(seg, span, outcome, cells, self.time_source()))
         self.counters[CNT_HELD] += 1
         return outcome
@@ -794,8 +795,10 @@ class Model:
             honoured = ((td.syn_seen and seq == td.nxt)
                         or (not td.syn_seen and ack and seg.ack == to.nxt))
             if honoured:
+                # closed at classing, ahead of the scan; its data is in order but takes no
+                # record slot and leaves N, W and the cell count alone
                 flow.state = FS_CLOSED
-                return self._job(seg, flow, "empty", job_seq)
+                return self._job(seg, flow, "inorder" if length else "empty", job_seq)
             if td.syn_seen and seq_lt(td.nxt, seq) and seq_le(seq, td.wre):
                 return self._hold(seg, flow)
             return self._reject(seg, RSN_RST_INEXACT, flow)
@@ -975,7 +978,7 @@ class Model:
                 outcome.alerts = []
             outcome.action, outcome.reason, outcome.port = "drop", RSN_RESET_FLOW, seg.port
             outcome.reset = False
-        rst_model.verdict(self, flow, seg, outcome, self.frame)
+        rst_model.verdict(self, flow, seg, outcome, getattr(seg, "raw", self.frame))
         if outcome.reset:
             flow.reset_bit = True
             if self.reset_races:

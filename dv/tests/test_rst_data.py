@@ -1,0 +1,371 @@
+import random
+
+import cocotb
+import pyuvm
+from cocotb.triggers import ClockCycles
+
+from model import frames, ndp, rst
+from model.frames import RSN_CLOSED, RSN_NONE, RSN_RULE
+from model.ndp import MASK32
+from tb import regs
+from tb.env import CELLS, NdpTest, TestFailure
+from tb.traffic import Connection
+
+RULE_ALERT = 1          # attack
+RULE_DROP = 3           # evil[0-9]+x
+RULE_BLOCK = 4          # BLOCKME
+RULE_RESET = 5          # KILL\x00
+CLOSED_DROPS = ndp.CNT_DROP_BASE + RSN_CLOSED
+RULE_DROPS = ndp.CNT_DROP_BASE + RSN_RULE
+
+
+def reset_frame(connection, end, payload=b"", seq=None):
+    """An RST with ACK at the end's next sequence (or at seq), the connection's numbers kept."""
+    seq = connection.seq[end] if seq is None else seq & MASK32
+    return connection.build(end, "RA", payload=payload, seq=seq), connection.port_of(end)
+
+
+def data_at(connection, end, payload, seq):
+    return connection.build(end, "PA", payload=payload, seq=seq & MASK32), connection.port_of(end)
+
+
+class RstDataTest(NdpTest):
+    """Checks chosen frames, alerts and RSTs against values taken from the specification.
+
+    The scoreboard compares every frame and alert with the model. The lists
+    here give what the specification says of the RSTs under test, so the
+    model's own prediction is checked too.
+    """
+
+    rules_file = "rules_basic.txt"
+
+    def build_phase(self):
+        super().build_phase()
+        self.chosen = []            # (entry, action, reason)
+        self.alerts = []            # (rule, offset, seq) of match alerts
+        self.pairs = []             # (offender connection, offender end, Sr, Ss)
+        self.counts = {}            # counter index -> value
+
+    def outcome_of(self, frame):
+        for item in reversed(self.env.scoreboard.outcomes):
+            if item.frame == frame:
+                return item.outcome
+        raise TestFailure("frame not sent")
+
+    def expect(self, entry, action, reason=RSN_NONE):
+        outcome = self.outcome_of(entry[0])
+        if outcome.action != action or outcome.reason != reason:
+            raise TestFailure(f"model gives {outcome.action} {frames.REASON_NAMES[outcome.reason]}, "
+                              f"expected {action} {frames.REASON_NAMES[reason]}")
+        self.chosen.append((entry, action, reason))
+        return outcome
+
+    def expect_alert(self, rule, payload, ending, seq):
+        """A match of rule completed by the last byte of ending, the first copy in payload."""
+        offset = payload.index(ending) + len(ending) - 1
+        self.alerts.append((rule, offset, seq & MASK32))
+
+    def expect_reset(self, connection, end, offending, reverse):
+        """The two RSTs of a reset verdict: their sequence and acknowledgment numbers."""
+        outcome = self.env.scoreboard.outcomes[-1].outcome
+        got = [(expected.seq, expected.ack) for expected in outcome.rsts]
+        wanted = [(offending & MASK32, reverse & MASK32), (reverse & MASK32, offending & MASK32)]
+        if got != wanted:
+            raise TestFailure(f"model requests RSTs {got}, expected {wanted}")
+        self.pairs.append((connection, end, offending & MASK32, reverse & MASK32))
+
+    async def wait_cells(self, limit=40000):
+        """Dropped frames leave no trace on egress, so wait for their cells instead."""
+        start = self.bench.cycle
+        while await self.bench.read(regs.FREE_CELLS) & 0xFFF != CELLS:
+            if self.bench.cycle - start > limit:
+                raise TestFailure(f"buffer cells not all free after {limit} cycles")
+            await ClockCycles(cocotb.top.clk, 200)
+
+    async def settle(self):
+        await self.drain()
+        await self.wait_cells()
+
+    async def check(self):
+        await super().check()
+        scoreboard = self.env.scoreboard
+        problems = []
+
+        # chosen frames
+        left = {}
+        for frame, tdest, tuser, cycle in scoreboard.egress_frames:
+            left.setdefault(frame, []).append((tdest, tuser))
+        for (frame, port), action, reason in self.chosen:
+            seen = left.get(frame, [])
+            if action == "drop" and seen:
+                problems.append(f"a frame expected dropped with {frames.REASON_NAMES[reason]} "
+                                f"left with tuser {seen[0][1]:#04x}")
+            if action == "forward" and (0, (port ^ 1) << 5) not in seen:
+                problems.append(f"a frame expected forwarded on port {port ^ 1} did not leave so")
+
+        # match alerts
+        observed = sorted((alert.rule, alert.offset, alert.seq) for alert in scoreboard.observed_alerts
+                          if alert.kind == ndp.ALERT_MATCH)
+        if observed != sorted(self.alerts):
+            problems.append(f"match alerts (rule, offset, seq) {observed}, expected "
+                            f"{sorted(self.alerts)}")
+
+        # generated RSTs
+        rsts = []
+        for frame, tdest, tuser, cycle in scoreboard.egress_frames:
+            decoded = frames.decode(frame)
+            segment = decoded.segment
+            if segment is not None and segment.flags & 0x3F == frames.TCP_RST | frames.TCP_ACK \
+                    and segment.pay_len == 0 and segment.window == 0:
+                rsts.append((segment.sport, segment.dport, segment.seq, segment.ack))
+        for connection, end, offending, reverse in self.pairs:
+            ports = connection.tcp_port
+            for wanted in ((ports[end], ports[1 - end], offending, reverse),
+                           (ports[1 - end], ports[end], reverse, offending)):
+                if wanted not in rsts:
+                    problems.append(f"no RST {wanted[0]}->{wanted[1]} seq {wanted[2]:#010x} "
+                                    f"ack {wanted[3]:#010x} on egress")
+        counters = self.results["counters"]
+        self.counts.setdefault(ndp.CNT_RST, 2 * len(self.pairs))
+        for index, value in self.counts.items():
+            if counters[index] != value:
+                problems.append(f"counter {index} is {counters[index]}, expected {value}")
+        if problems:
+            raise TestFailure(f"{len(problems)} problems, first: {problems[0]}")
+
+
+def opened(connection, words=b"opening words "):
+    """Handshake and one acknowledged data segment of the client."""
+    return connection.handshake() + [(connection.data(0, words), 0), (connection.ack(1), 1)]
+
+
+# SIGNATURE WHOLLY IN THE RST
+
+@pyuvm.test()
+class RstDataAlertTest(RstDataTest):
+    """An honoured RST whose data holds an alert signature is forwarded with the alert, and
+    the flow is closed: later data takes CLOSED, and a SYN starts a new connection."""
+
+    async def body(self):
+        connection = Connection("10.70.0.1", "10.70.0.2", 47000, 80)
+        await self.send(opened(connection))
+        await self.settle()
+
+        payload = b"an attack on the reset"
+        reset = reset_frame(connection, 0, payload)
+        self.expect_alert(RULE_ALERT, payload, b"attack", connection.seq[0])
+        await self.send([reset])
+        self.expect(reset, "forward")
+        await self.settle()
+
+        later = [(connection.data(1, b"server after reset"), 1), (connection.data(0, b"late"), 0)]
+        await self.send(later)
+        for entry in later:
+            self.expect(entry, "drop", RSN_CLOSED)
+        await self.settle()
+
+        connection.seq = [random.Random(3).getrandbits(32), random.Random(4).getrandbits(32)]
+        fresh = connection.handshake() + [(connection.data(0, b"clean after reconnect"), 0),
+                                          (connection.ack(1), 1)]
+        await self.send(fresh)
+        for entry in fresh:
+            self.expect(entry, "forward")
+        self.counts = {CLOSED_DROPS: 2, RULE_DROPS: 0}
+
+
+@pyuvm.test()
+class RstDataDropTest(RstDataTest):
+    """An honoured RST whose data holds a drop signature is dropped with RULE, and the flow
+    closes all the same."""
+
+    async def body(self):
+        connection = Connection("10.70.1.1", "10.70.1.2", 47001, 80)
+        await self.send(opened(connection))
+        await self.settle()
+
+        payload = b"from the server evil42x"
+        reset = reset_frame(connection, 1, payload)
+        self.expect_alert(RULE_DROP, payload, b"evil42x", connection.seq[1])
+        await self.send([reset])
+        self.expect(reset, "drop", RSN_RULE)
+        await self.settle()
+
+        later = [(connection.data(0, b"client after reset"), 0), (connection.ack(1), 1)]
+        await self.send(later)
+        for entry in later:
+            self.expect(entry, "drop", RSN_CLOSED)
+        self.counts = {CLOSED_DROPS: 2, RULE_DROPS: 1}
+
+
+@pyuvm.test()
+class RstDataResetTest(RstDataTest):
+    """An honoured RST whose data holds a reset signature is dropped with RULE, and two RSTs
+    leave with the ends of the last forwarded segments. The tuple reconnects afterwards."""
+
+    async def body(self):
+        connection = Connection("10.70.2.1", "10.70.2.2", 47002, 80)
+        await self.send(opened(connection) + [(connection.data(1, b"server words"), 1),
+                                              (connection.ack(0), 0)])
+        await self.settle()
+
+        client_end, server_end = connection.seq
+        payload = b"xxKILL\x00yy"
+        reset = reset_frame(connection, 0, payload)
+        self.expect_alert(RULE_RESET, payload, b"KILL\x00", client_end)
+        await self.send([reset])
+        self.expect(reset, "drop", RSN_RULE)
+        self.expect_reset(connection, 0, client_end, server_end)
+        await self.settle()
+
+        later = [(connection.data(1, b"server after reset"), 1)]
+        await self.send(later)
+        self.expect(later[0], "drop", RSN_CLOSED)
+        await self.settle()
+
+        connection.seq = [random.Random(5).getrandbits(32), random.Random(6).getrandbits(32)]
+        fresh = connection.handshake() + [(connection.data(0, b"clean after reconnect"), 0),
+                                          (connection.ack(1), 1)]
+        await self.send(fresh)
+        for entry in fresh:
+            self.expect(entry, "forward")
+        self.counts = {CLOSED_DROPS: 1, RULE_DROPS: 1}
+
+
+# SIGNATURE FROM THE SEGMENT BEFORE INTO THE RST
+
+@pyuvm.test()
+class RstDataSpanTest(RstDataTest):
+    """A signature that starts in the last in-order segment and ends in the RST's data is
+    found: once for an alert rule (the RST is forwarded) and once for a reset rule (the RST
+    is dropped and two RSTs leave)."""
+
+    async def body(self):
+        alerting = Connection("10.70.3.1", "10.70.3.2", 47003, 80)
+        await self.send(opened(alerting))
+        before = alerting.data(0, b"the start of an att")
+        await self.send([(before, 0)])
+        await self.settle()
+        payload = b"ack and then the end"
+        reset = reset_frame(alerting, 0, payload)
+        self.expect_alert(RULE_ALERT, payload, b"ack", alerting.seq[0])
+        await self.send([reset])
+        self.expect((before, 0), "forward")
+        self.expect(reset, "forward")
+        await self.settle()
+
+        resetting = Connection("10.70.4.1", "10.70.4.2", 47004, 80)
+        await self.send(opened(resetting))
+        before = resetting.data(1, b"the server says KI", ack=resetting.seq[0])
+        await self.send([(before, 1), (resetting.ack(0), 0)])
+        await self.settle()
+        client_end, server_end = resetting.seq
+        payload = b"LL\x00 and more"
+        reset = reset_frame(resetting, 1, payload)
+        self.expect_alert(RULE_RESET, payload, b"LL\x00", server_end)
+        await self.send([reset])
+        self.expect((before, 1), "forward")
+        self.expect(reset, "drop", RSN_RULE)
+        self.expect_reset(resetting, 1, server_end, client_end)
+        self.counts = {CLOSED_DROPS: 0, RULE_DROPS: 1}
+
+
+# ZERO-LENGTH RST
+
+@pyuvm.test()
+class RstEmptyTest(RstDataTest):
+    """An honoured RST without data is forwarded unscanned and raises no alert, also halfway
+    through a signature and on a blocked direction. The new connection that follows starts
+    its scan afresh, so the rest of the signature does not match."""
+
+    async def body(self):
+        halfway = Connection("10.70.5.1", "10.70.5.2", 47005, 80)
+        await self.send(opened(halfway) + [(halfway.data(0, b"half an att"), 0)])
+        await self.settle()
+        reset = reset_frame(halfway, 0)
+        await self.send([reset])
+        self.expect(reset, "forward")
+        await self.settle()
+        halfway.seq = [random.Random(7).getrandbits(32), random.Random(8).getrandbits(32)]
+        fresh = halfway.handshake() + [(halfway.data(0, b"ack, nothing to see"), 0),
+                                       (halfway.ack(1), 1)]
+        await self.send(fresh)
+        for entry in fresh:
+            self.expect(entry, "forward")
+        await self.settle()
+
+        blocked = Connection("10.70.6.1", "10.70.6.2", 47006, 80)
+        await self.send(opened(blocked))
+        payload = b"a BLOCKME here"
+        self.expect_alert(RULE_BLOCK, payload, b"BLOCKME", blocked.seq[0])
+        block = blocked.data(0, payload)
+        await self.send([(block, 0)])
+        self.expect((block, 0), "drop", RSN_RULE)
+        await self.settle()
+        reset = reset_frame(blocked, 0)
+        await self.send([reset])
+        self.expect(reset, "forward")
+        await self.settle()
+        later = [(blocked.data(1, b"server after reset"), 1)]
+        await self.send(later)
+        self.expect(later[0], "drop", RSN_CLOSED)
+        self.counts = {CLOSED_DROPS: 1, RULE_DROPS: 1}
+
+
+# RST RELEASED FROM THE OUT-OF-ORDER TABLE
+
+@pyuvm.test()
+class RstDataReleasedTest(RstDataTest):
+    """An RST with data held behind a gap is honoured when the gap fills, and its data is
+    scanned from the state the gap filler left: an alert signature across the two (the RST
+    is forwarded), then a reset signature across the two (the RST is dropped and two RSTs
+    leave). A segment held behind the RST is freed with CLOSED."""
+
+    async def body(self):
+        model = self.bench.model
+        cases = (("10.70.7.1", "10.70.7.2", 47007, b"gap filler of an att", b"ack in the reset",
+                  RULE_ALERT, b"ack"),
+                 ("10.70.8.1", "10.70.8.2", 47008, b"gap filler, then KI", b"LL\x00 in the reset",
+                  RULE_RESET, b"LL\x00"))
+        for client, server, port, filler_words, reset_words, rule, ending in cases:
+            connection = Connection(client, server, port, 80)
+            await self.send(opened(connection) + [(connection.data(1, b"server words"), 1),
+                                                  (connection.ack(0), 0)])
+            await self.settle()
+
+            # the RST and a segment behind it arrive ahead of the gap filler
+            start, server_end = connection.seq
+            reset_seq = start + len(filler_words)
+            reset = reset_frame(connection, 0, reset_words, seq=reset_seq)
+            behind = data_at(connection, 0, b"behind the reset", reset_seq + len(reset_words))
+            await self.send([reset, behind])
+            for entry in (reset, behind):
+                if self.outcome_of(entry[0]).action != "held":
+                    raise TestFailure("model does not hold a segment past the gap")
+            await ClockCycles(cocotb.top.clk, 400)
+            held = CELLS - (await self.bench.read(regs.FREE_CELLS) & 0xFFF)
+            if held != model.held_cells():
+                raise TestFailure(f"{held} cells held before the gap fills, expected "
+                                  f"{model.held_cells()}")
+
+            filler = connection.data(0, filler_words)
+            await self.send([(filler, 0)])
+            self.expect((filler, 0), "forward")
+            self.expect(behind, "drop", RSN_CLOSED)
+            self.expect_alert(rule, reset_words, ending, reset_seq)
+            if rule == RULE_ALERT:
+                self.expect(reset, "forward")
+            else:
+                self.expect(reset, "drop", RSN_RULE)
+                outcome = self.outcome_of(reset[0])
+                got = [(expected.seq, expected.ack) for expected in outcome.rsts]
+                wanted = [(reset_seq & MASK32, server_end), (server_end, reset_seq & MASK32)]
+                if got != wanted:
+                    raise TestFailure(f"model requests RSTs {got}, expected {wanted}")
+                self.pairs.append((connection, 0, reset_seq & MASK32, server_end))
+            await self.settle()
+
+            later = [(connection.data(1, b"server after reset"), 1)]
+            await self.send(later)
+            self.expect(later[0], "drop", RSN_CLOSED)
+            await self.settle()
+        self.counts = {CLOSED_DROPS: 4, RULE_DROPS: 1, ndp.CNT_HELD: 4}
