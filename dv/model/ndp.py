@@ -29,6 +29,9 @@ OOO_SEGMENTS = 8                  # held segments a direction
 OOO_PIN_WAYS = 3                  # ways of a set that held segments may pin
 OOO_ENTRY_CELLS = 220             # held cells of one cache entry, a largest frame short of the cap
 
+# aging sweep
+MARK_TICKS = 1 << 16              # least ticks between two marking passes
+
 # Choices the specification leaves open. The first reason of each tuple is the
 # model's prediction; the tests accept any of them.
 OOO_OVERLAP_REASONS = (RSN_OVERLAP, RSN_OOO_TABLE)     # overlaps a held segment
@@ -105,16 +108,30 @@ def release_due(head_seq, nxt):
     return seq_le(head_seq, nxt)
 
 
-def age_window(timeout, prescale, buckets, interval):
+def age_window(timeout, prescale, buckets, interval, pass_cycles=None, since_start=None,
+               marks=True):
     """Idle cycles below which a way is never retired, and past which it surely is.
 
     Last-seen times are kept in ticks, so a way can be judged one tick early or
-    late, and the sweep reaches its bucket once a pass.
+    late, and the sweep reaches its bucket once a pass. The modulo rule retires
+    a way while its idle ticks lie between the timeout and 2^16, which a visit
+    surely hits only when that window is longer than a pass. Past it the age
+    mark retires the way: the first marking pass after its last packet marks
+    it and the next one retires it. Marking passes start at most 2^16 ticks
+    and three passes apart, so a way idle since before the first pass
+    (since_start, cycles from its last packet to that pass) goes by the end of
+    the second marking pass, and any other idle way by the end of the third.
+    Held segments carry no mark (marks False).
     """
     tick = prescale + 1
-    never = max(timeout - 1, 0) * tick
-    surely = (timeout + 2) * tick + buckets * interval + 200
-    return never, surely
+    passing = buckets * interval if pass_cycles is None else pass_cycles
+    never = min(max(timeout - 1, 0), MARK_TICKS - 1) * tick
+    if not marks or (MARK_TICKS - 2 - timeout) * tick > passing + 200:
+        return never, (timeout + 2) * tick + passing + 200
+    marking = MARK_TICKS * tick + 3 * passing + tick
+    if since_start is not None:
+        return never, since_start + marking + passing + 200
+    return never, 2 * marking + 2 * passing + 200
 
 
 def crc32c(data, crc=0):
@@ -148,6 +165,8 @@ class Config:
     timeout_closed: int = 0xFFFF
     timeout_hold: int = 0xFFFF
     sweep_interval: int = 0
+    sweep_pass: int = None        # cycles a pass may take at most, by default one interval a bucket
+    sweep_start: int = None       # cycle of the first pass after reset
 
     def host(self, reason):
         if reason in ALWAYS_DROP:
@@ -384,8 +403,12 @@ class Model:
         for flow in list(self.flows.values()):
             if any(flow.held):
                 continue
+            since_start = None
+            if config.sweep_start is not None and flow.last_cycle <= config.sweep_start:
+                since_start = config.sweep_start - flow.last_cycle
             never, surely = age_window(self.timeout_of(flow), config.time_prescale,
-                                       1 << config.bucket_log2, config.sweep_interval)
+                                       1 << config.bucket_log2, config.sweep_interval,
+                                       config.sweep_pass, since_start)
             idle = now - flow.last_cycle
             if config.sweep_interval and idle >= surely:
                 retired.append(flow)
@@ -423,7 +446,7 @@ class Model:
         """Free every held segment older than TIMEOUT_HOLD by the same window as the sweep."""
         now = self.time_source() if now is None else now
         config = self.config
-        never, surely = age_window(config.timeout_hold, config.time_prescale, 0, 0)
+        never, surely = age_window(config.timeout_hold, config.time_prescale, 0, 0, marks=False)
         freed, unsure = [], []
         for flow in list(self.flows.values()):
             for side in flow.held:
