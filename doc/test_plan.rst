@@ -88,6 +88,25 @@ Top-level tests
        dropped by a rule carries the end of the last forwarded segment, and
        after an evict and refill the RST to the sender takes the reverse end
        from the record's N rather than a lagging ACK (P4, C2, kills M14)
+   * - ``test_rst_data.RstDataAlertTest``, ``RstDataDropTest``,
+       ``RstDataResetTest``
+     - a signature wholly in the data of an honoured RST: with an alert rule
+       the RST is forwarded with the alert, with a drop rule it is dropped
+       with ``RULE``, and with a reset rule it is dropped and two RSTs leave
+       with the ends of the last forwarded segments. The flow closes in each
+       case, its later packets take ``CLOSED``, and the tuple reconnects
+   * - ``test_rst_data.RstDataSpanTest``
+     - a signature that starts in the last in-order segment and ends in the
+       RST's data, for an alert rule and for a reset rule from the server
+   * - ``test_rst_data.RstEmptyTest``
+     - an honoured RST without data is forwarded unscanned halfway through a
+       signature and on a blocked direction, and the new connection after it
+       scans afresh
+   * - ``test_rst_data.RstDataReleasedTest``
+     - an RST with data held behind a gap is honoured when the gap fills and
+       its data is scanned from the state the gap filler left (alert and
+       reset signatures across the two), and the segment held behind it is
+       freed with ``CLOSED``
    * - ``test_flow.HandshakeAlertCloseTest``
      - handshake, data, a match alert, close
    * - ``test_flow.SignatureThreeSegmentsTest``
@@ -191,6 +210,15 @@ Top-level tests
      - the sweep retires closed, SYN-only and established ways by their own
        timeouts (counter 58 at three times), a busy flow survives, and the
        next packet of each aged flow is a new flow (midstream drop)
+   * - ``test_aging.LargestTimeoutTest``
+     - every timeout at 16'hFFFF with one cycle a tick and a sweep interval of
+       one: the first pass marks the idle ways (a way in DRAM alone by a
+       write of its tag's byte 0), nothing is retired or written before the
+       marking pass that starts 2^16 ticks after the end of the second pass,
+       and that pass retires every idle SYN-only, established and closed
+       way, cached or in DRAM alone (counter 58, tags freed). A flow that
+       sends every 2,000 cycles is never retired, and the next packet of
+       each retired tuple is a new flow
    * - ``test_flow_table.WriteBackRaceTest``
      - a SYN-only flow evicted by a new flow of its own bucket misses while
        its write-back is in flight, at five delays; its DFA state carries
