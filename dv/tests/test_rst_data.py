@@ -347,8 +347,11 @@ class RstDataReleasedTest(RstDataTest):
                 raise TestFailure(f"{held} cells held before the gap fills, expected "
                                   f"{model.held_cells()}")
 
+            # The driver registers only the reset requests of the frame it sends, so those of
+            # the released RST are registered here, ahead of its verdict.
             filler = connection.data(0, filler_words)
             await self.send([(filler, 0)])
+            self.bench.rsts.expect(self.outcome_of(reset[0]))
             self.expect((filler, 0), "forward")
             self.expect(behind, "drop", RSN_CLOSED)
             self.expect_alert(rule, reset_words, ending, reset_seq)
