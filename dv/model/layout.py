@@ -73,7 +73,7 @@ class Packed:
 # RECORD LAYOUTS
 
 BUCKET_TAG = Packed("bucket_tag_t", [
-    ("key", TAG_KEY_W), ("last_seen", TIME_W), ("age_mark", 1), ("state", 2)])
+    ("key", TAG_KEY_W), ("last_seen", TIME_W), ("rsvd", 1), ("state", 2)])
 
 TCP_DIR = Packed("tcp_dir_t", [
     ("scan_reset", 1), ("fin_acked", 1), ("rec_len", LEN_W, RECS), ("rec_start", 32, RECS),
