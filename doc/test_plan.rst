@@ -95,6 +95,10 @@ Top-level tests
        with ``RULE``, and with a reset rule it is dropped and two RSTs leave
        with the ends of the last forwarded segments. The flow closes in each
        case, its later packets take ``CLOSED``, and the tuple reconnects
+   * - ``test_rst_data.RstDataPastWindowTest``
+     - an honoured RST whose data runs past W, with a signature beyond W, is
+       forwarded with its alert and closes the flow, because the window is
+       not checked against an RST's data
    * - ``test_rst_data.RstDataSpanTest``
      - a signature that starts in the last in-order segment and ends in the
        RST's data, for an alert rule and for a reset rule from the server

@@ -231,6 +231,29 @@ class RstDataResetTest(RstDataTest):
         self.counts = {CLOSED_DROPS: 1, RULE_DROPS: 1}
 
 
+@pyuvm.test()
+class RstDataPastWindowTest(RstDataTest):
+    """The data of an honoured RST is not checked against the window: an RST whose data runs
+    past W with a signature beyond W is forwarded with the alert, and the flow closes."""
+
+    async def body(self):
+        connection = Connection("10.70.9.1", "10.70.9.2", 47009, 80, wscale=(None, None), window=64)
+        await self.send(opened(connection, b"short"))
+        await self.settle()
+
+        payload = bytes(200) + b"an attack past the window"
+        reset = reset_frame(connection, 0, payload)
+        self.expect_alert(RULE_ALERT, payload, b"attack", connection.seq[0])
+        await self.send([reset])
+        self.expect(reset, "forward")
+        await self.settle()
+
+        later = [(connection.data(1, b"server after reset"), 1)]
+        await self.send(later)
+        self.expect(later[0], "drop", RSN_CLOSED)
+        self.counts = {CLOSED_DROPS: 1, RULE_DROPS: 0}
+
+
 # SIGNATURE FROM THE SEGMENT BEFORE INTO THE RST
 
 @pyuvm.test()
