@@ -707,8 +707,8 @@ Review of a forwarded registered update of the out-of-order table
 -----------------------------------------------------------------
 
 This is the plan of a second attempt at taking the out-of-order table's
-update out of its decision cycle. It is written before the RTL, for a review
-by reviewers who have only the requirements and the specification.
+update out of its decision cycle. It was written before the RTL and amended
+after the review at the end of this section.
 
 A job that needs the table (a segment to be held, or any job of a cache
 entry that has a direction in the table) passes three steps:
@@ -729,10 +729,12 @@ entry that has a direction in the table) passes three steps:
   and apply it to the table at the end of the next cycle, the update cycle.
   The update enables then come from a register.
 
-The next job that needs the table is looked up in the update cycle at the
-earliest, never in a decision cycle, so such jobs still take one every two
-cycles and the counts of the access budget do not change. Its decision comes
-after the update has been applied.
+No job is looked up in a cycle in which the decision stage holds a job,
+whatever its look-up would find, because the job port is ready only while
+that stage is empty (as today). The next job is therefore looked up in the
+update cycle at the earliest, jobs that need the table still take one every
+two cycles, and its decision comes after the update has been applied. An
+update is never pending while the decision stage holds a job.
 
 Registered state
 ~~~~~~~~~~~~~~~~
@@ -780,15 +782,22 @@ start of the next cycle:
   and is not offered as free. An in-order job looked up while the hold of
   its first held segment is pending therefore finds the direction and marks
   the release.
-* The removals of the look-up cycle are forwarded. A direction whose last
-  segment leaves in that cycle by a release or a drain counts as empty, so
-  it is not matched, pins no way and can be offered as free.
+* Every removal of the look-up cycle is forwarded. A direction whose last
+  segment leaves in that cycle counts as empty, so it is not matched, pins
+  no way and can be offered as free. This covers releases, covered-head
+  drains and the frees of a close or a timeout, which all leave through the
+  drain.
 
 The other parts of a pending update (an append, covered heads, a release
 mark, a close) change no direction's validity and are read by the decision
-from the table after the update has been applied. The drain used by the
-look-up leaves out the decision's drop command. This is exact, because the
-look-up registers are only used after a cycle in which no decision went.
+from the table after the update has been applied. The drain never runs in a
+cycle in which the decision stage holds a segment to be held that is not
+waiting on covered heads, so the decision's drop command always finds the
+command register free of drains, and the drain enable is taken from
+registers alone. The forwarded drain is therefore exactly the one applied.
+Because the forwarding is exact, a decision never finds its own direction
+invalid. The checker asserts this rather than giving the decision a
+fallback.
 
 The look-up is repeated in every cycle in which its job waits before the
 decision goes (behind covered heads of its entry, the packet-table write or
@@ -800,8 +809,14 @@ offered as free instead of being kept as the job's own.
 
 In the decision cycle, the pool, the own and peer cells, the own list and
 count and the freeing flags are read from the table, which already holds the
-previous job's update. A drain in the decision cycle itself is not seen by
-that decision, so a check can only be stricter by that segment.
+previous job's update. A drain can run in the decision cycle of an in-order
+job only, and it touches a direction that the job leaves alone (below).
+
+A direction that is being freed counts as absent for every job. A segment
+to be held for it is dropped with ``OOO_TABLE`` as the specification says,
+an in-order job neither covers nor marks anything in it, and a close set
+leaves it out, so the update register never names it. The free takes every
+segment of the direction anyway.
 
 Removals and timeouts against a pending update
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -810,17 +825,20 @@ The update register writes one direction, or a close set, from state read in
 the decision cycle, so nothing else may change those directions from the
 decision cycle to the end of the update cycle:
 
-* Releases do not run in a decision cycle (as today), and in an update cycle
-  they skip the direction that the update writes and every direction of its
-  close set.
-* Drains keep today's rules. A job waits while a direction of its entry has
-  covered heads to drain, and a segment of a direction being freed is
-  dropped, which writes nothing to the direction. A direction that the
-  update writes therefore has nothing to drain until the update is applied.
-  Covered heads set by the update are drained from the next cycle.
-* A timeout is not acted on for a direction of the job's cache entry in the
-  decision and update cycles. Expiry is computed afresh in every cycle from
-  the direction's valid bit and stamp and is never registered, so a timeout
+* Releases do not run while the decision stage holds a job, taken from the
+  stage's valid register, so a job's wait (behind covered heads or a busy
+  packet-table port or command register) adds to release latency. In an
+  update cycle they skip the direction that the update writes and every
+  direction of its close set.
+* A job waits while a direction of its entry has covered heads to drain. A
+  direction that the update writes is neither being freed nor has covered
+  heads, so it has nothing to drain until the update is applied. Covered
+  heads set by the update are drained from the next cycle.
+* A timeout is not acted on for a direction of the job's cache entry while
+  the job is in the decision stage or its update is pending. The hold-off
+  comes from the stage's look-up registers and the update register, never
+  from the decision. Expiry is computed afresh in every cycle from the
+  direction's valid bit and stamp and is never registered, so a timeout
   held off is acted on in the cycle after the update, and then frees the
   list that includes the new segment.
 
@@ -829,9 +847,9 @@ with the segments of its flow. It is looked up no earlier than the update
 cycle of the job before it, so a direction that job allocates is forwarded
 into its look-up, and it is decided after that update has been applied, so
 its close set holds every direction of the entry, the segment held just
-before included. A segment of the flow after the command is decided after
-the close has set the freeing flags, so it is dropped with ``OOO_TABLE``.
-Block reset clears the update register with the table.
+before included. An honoured RST or the last ACK of a close is an ordinary
+job and is ordered the same way, because no job is looked up in a decision
+cycle. Block reset clears the update register with the table.
 
 Cases of the review of the registered update
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -864,15 +882,158 @@ New stalls and bypasses
 
 * Bypasses: the pending allocation and the look-up cycle's removals into the
   look-up, and the repeated look-up of a waiting job.
-* Stalls: a release waits in an update cycle that writes its direction, and
-  a timeout waits in the decision and update cycles of a job of its entry.
-  Neither waits for jobs of other directions, so a release or a timeout
-  waits only while jobs of its own entry keep arriving. Jobs are not
-  stalled more than today.
+* Stalls: a release waits while any job is in the decision stage and in an
+  update cycle that writes its direction. A timeout waits while a job of
+  its entry is decided or updated. A drain waits in the decision cycles of
+  a segment to be held. Covered heads drain from the cycle after the update
+  cycle, so the next job of the same entry waits one cycle more than
+  before, and each release of a chain starts one cycle later.
 
-The out-of-order checker gets three rules with the RTL: no release, drain or
-timeout writes a direction that a pending update writes, the look-up
-registers in a decision cycle equal a look-up of the table at the start of
-that cycle, and a direction allocated by an update is valid and stamped
-after it. The unit testbench of the table drives each of D37 to D42 as a
+The access budget row of the specification gives the new cycles. A job
+that needs the table is looked up in cycle c, decided in c + 1 and updated
+in c + 2, when the next such job is looked up, so the count of two cycles a
+job is unchanged. At 50 Gb/s with every minimum-size frame held once and
+released, two such jobs a frame use 4 of its 5.4 cycles, and the one
+removal a frame fits in the 3.4 cycles that have no decision in them.
+
+The out-of-order checker gets these rules with the RTL: no release, drain
+or timeout touches a direction that a pending update writes, the update
+never names a direction being freed, an update is never pending while the
+decision stage holds a job, the look-up registers in a decision cycle equal
+a look-up of the table at the start of that cycle, and a direction
+allocated by an update is valid and stamped with the tick of its update
+cycle. The unit testbench of the table drives each of D37 to D45 as a
 directed case.
+
+Review of the plan
+~~~~~~~~~~~~~~~~~~
+
+A reviewer with only the requirements, the specification and the plan
+worked cases through it before its RTL was written. Back-to-back holds of
+one direction, an in-order job looked up while the first hold of its
+direction is pending, a direction emptied by a release or drain in a job's
+look-up or waiting cycle, the last free direction, way of a set and pool
+cells with an allocation pending, a close while a release is marked, a
+timeout held off over the decision and update cycles, expiry after a
+direction is reopened and a block reset with an update pending were found
+to hold, and so was the access budget. The faults found are below, and the
+plan above carries their fixes.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 40 8 30 17
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - D37
+     - The earlier fault, checked with the marked head released in the
+       look-up cycle, a waiting cycle, the decision cycle and the update
+       cycle of an in-order copy at N.
+     - critical
+     - Holds. A release or drain in the look-up or a waiting cycle lands
+       before the decision reads the list, releases never run in a decision
+       cycle nor on the direction that the update writes, and a job decides
+       only after the covered heads of its entry have drained.
+     - ``test_ooo_table.release_then_copy_at_n`` and ``cover_marked_head``.
+       Checker rule ``a_update_alone``.
+   * - D38
+     - The earlier fault, a direction emptied in the look-up cycle of a hold
+       of that direction.
+     - critical
+     - Holds for releases and drains. Timeout and close frees are row D43.
+     - ``test_ooo_table.hold_in_release_cycle``, ``hold_in_drain_cycle``,
+       ``hold_behind_covered_heads`` and the tests of row D43.
+   * - D39
+     - The earlier fault, a timeout's free meeting an append on one
+       direction.
+     - critical
+     - Holds for appends. Cover and mark writes are row D45.
+     - ``test_ooo_table.timeout_against_append``. Checker rule
+       ``a_update_alone``.
+   * - D40
+     - The earlier fault, a job of another flow checking the pool, pinned
+       ways and last free direction without the pending update.
+     - major
+     - Holds, given that every job is looked up no earlier than the previous
+       update cycle (row D44).
+     - ``test_ooo_table.last_free_direction``, ``last_way_of_set``,
+       ``last_cells_of_pool`` and ``entry_cap_both_directions``.
+   * - D41
+     - The earlier fault, an expiry seen a cycle late on a reopened
+       direction.
+     - major
+     - Holds. Expiry is computed afresh every cycle and an allocated
+       direction is stamped at the edge at which it becomes valid.
+     - ``test_ooo_table.expiry_around_reopen``. Checker rule
+       ``a_alloc_stamped``.
+   * - D42
+     - The earlier fault, a reset-flow command not ordered against the
+       pending update.
+     - major
+     - Holds for reset-flow commands. An honoured RST or the last ACK of a
+       close is row D44.
+     - ``test_ooo_table.reset_command_behind_hold`` and
+       ``close_behind_hold``.
+   * - D43
+     - Only releases and drains were forwarded. A timeout frees the last
+       segment of direction k of (E, 0) in the update cycle of another job,
+       in which a hold of (E, 0) is looked up and records k as its own. It
+       is appended to k, which is then empty and either never reached again
+       (pin and cells lost) or valid with an expired stamp. A hold of
+       another entry of the set likewise counts a pinned way that has been
+       emptied.
+     - critical
+     - Every removal granted in the look-up cycle is forwarded, frees of a
+       close or a timeout included. The drain no longer waits on the
+       decision's drop, so the forwarded drain is exact. The look-up rule of
+       the checker asserts that the decision never finds its own direction
+       invalid.
+     - ``test_ooo_table.timeout_frees_own_direction``,
+       ``timeout_frees_pinned_way`` and ``close_frees_own_direction``.
+       Checker rule ``a_lookup_current``.
+   * - D44
+     - A job that does not need the table could be looked up in a decision
+       cycle. An honoured RST of (E, 1) looked up while the first hold of
+       (E, 0) is decided finds no direction, so the close set misses the new
+       direction and the segment stays held in a closed flow for good. An
+       in-order gap filler in the same cycle marks no release.
+     - critical
+     - No job is looked up in a decision cycle, whatever its look-up finds,
+       as the job port is ready only while the decision stage is empty.
+     - ``test_ooo_table.rst_behind_first_hold`` and
+       ``filler_behind_first_hold``. No top-level test sends the two back
+       to back.
+   * - D45
+     - An in-order job still covered and marked in a direction being freed,
+       and the update wrote the direction from what the decision read. With
+       k = {S1, S2} being freed and S1 freed in the look-up cycle of a gap
+       filler that covers S2, S2 is freed in the decision cycle and written
+       back by the update, so its pin and cells are released twice, or k is
+       left empty with a purge count that stalls its entry.
+     - critical
+     - A direction being freed is absent for every job. The decision covers
+       and marks nothing in it and the update never names it.
+     - ``test_ooo_table.timeout_under_gap_filler``, with a filler that
+       covers both segments and one that ends at the first. Checker rules
+       ``a_update_not_freeing`` and ``a_held_total``.
+   * - D46
+     - The budget row of the specification still gave the old cycles, the
+       plan's claim of no new stalls was off by a cycle for drain waits and
+       release chains, and its sentence on a segment after a reset-flow
+       command (which ndp_tcp classes as ``CLOSED``) did not apply.
+     - minor
+     - Budget row rewritten, the extra cycle stated, the sentence removed.
+     - ``test_ooo_table.release_chain_timing``. The 50 Gb/s ingress-stall
+       run with every frame held and released was not run.
+   * - D47
+     - The plan did not say whether releases and timeouts are held off in
+       the cycle in which the decision goes (which puts the decision back on
+       the removal enables) or while the decision stage holds a job.
+     - minor
+     - Held off while the stage holds a job, from its registers, and the
+       added release latency is stated.
+     - ``test_ooo_table.release_chain_timing``. The unit synthesis run of
+       ndp_disp (known issues).
