@@ -16,6 +16,16 @@ module ndp_disp_ooo_chk
     input logic  [  OOO_DIRS-1:0][OOO_DIR_CELLS_W-1:0] dir_cells,
     input held_t [  OOO_DIRS-1:0][       OOO_SEGS-1:0] list,
     input logic  [OOO_POOL_W-1:0]                      held_cells,
+    input logic  [  OOO_DIRS-1:0][         TIME_W-1:0] dir_stamp,
+    input logic  [    TIME_W-1:0]                      now,
+
+    // UPDATE REGISTER
+    input logic                 upd_valid,
+    input logic [ OOO_DIRS-1:0] upd_writes,
+    input logic [ OOO_DIRS-1:0] upd_touch,
+    input logic [ OOO_DIRS-1:0] upd_opens,
+    input logic [ OOO_DIRS-1:0] timeout_set,
+    input logic [OOO_DIR_W-1:0] drain_index,
 
     // LOOK-UP REGISTERS OF THE WAITING JOB
     input logic                      look_valid,
@@ -207,6 +217,29 @@ module ndp_disp_ooo_chk
     look_valid |-> (look_dir == now_dir) && (look_entry == now_entry) &&
     (look_ways == now_ways) && (look_free == now_free));
 
+  // UPDATE ALONE
+  // Nothing else writes a direction between the decision and the end of its
+  // update cycle, the update never names a direction being freed, and no
+  // update is pending while a job is decided. A release may take the head
+  // that a pending mark alone points at.
+  a_update_alone :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    !(drain && upd_touch[drain_index]) && !(release_go && upd_writes[release_index]) &&
+    ((timeout_set & upd_touch) == '0));
+
+  a_update_not_freeing :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    ((upd_touch & dir_freeing) == '0) && ((upd_opens & dir_valid) == '0));
+
+  a_update_between :
+  assert property (@(posedge clk) disable iff (!rst_n) !(upd_valid && look_valid));
+
+  // An allocated direction is valid with the tick of its update cycle.
+  a_alloc_stamped :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (upd_opens != '0) |=> ((dir_valid & $past(upd_opens)) == $past(upd_opens)) &&
+    (dir_stamp[$past(onehot_index(64'(upd_opens)))] == $past(now)));
+
   // ONE EXIT PER SEGMENT
   // Each handle taken in is marked until it leaves by re-entry or on the
   // command channel; it can neither be taken twice nor leave unmarked.
@@ -319,7 +352,8 @@ module ndp_disp_ooo_chk
 
   a_release_at_mark :
   assert property (@(posedge clk) disable iff (!rst_n)
-    release_go |-> release_seq == marked_end[release_index]);
+    release_go |-> release_seq == ((mark_go && (mark_index == release_index)) ?
+                                   mark_end : marked_end[release_index]));
 
   a_release_first :
   assert property (@(posedge clk) disable iff (!rst_n) release_go |-> release_first);
@@ -353,14 +387,22 @@ bind ndp_disp_ooo ndp_disp_ooo_chk u_ndp_disp_ooo_chk (
     .dir_cells     (dir_cells),
     .list          (list),
     .held_cells    (held_cells),
-    .take          (held_evt),
+    .dir_stamp     (dir_stamp),
+    .now           (now),
+    .upd_valid     (upd_valid),
+    .upd_writes    (upd_writes),
+    .upd_touch     (upd_touch),
+    .upd_opens     (upd_opens),
+    .timeout_set   (timeout_set),
+    .drain_index   (drain_index),
+    .take          (upd_insert),
     .take_handle   (s2_job.handle),
     .release_go    (release_take),
     .release_handle(release_seg.handle),
     .drain         (drain),
     .drain_handle  (drain_seg.handle),
-    .mark_go       (s2_go && (trims || release_mark)),
-    .mark_index    (hit_index),
+    .mark_go       (upd_trims || upd_mark),
+    .mark_index    (upd_index),
     .mark_end      (job_end),
     .release_index (release_index),
     .release_seq   (release_seg.seq),

@@ -62,11 +62,41 @@ module ndp_disp_ooo
   logic [OOO_DIRS-1:0] release_pick;
   logic                release_take;
 
+  // UPDATE REGISTER
+  // The decision's outcome is applied to the table in the next cycle, the
+  // update cycle, so the table enables never hang on the hold decision. The
+  // decided job stays in s2_job through the update cycle, because the next
+  // job is taken at its end at the earliest.
+  logic                   upd_valid;  // a decision went in the previous cycle
+  logic                   upd_insert;
+  logic                   upd_alloc;
+  logic                   upd_trims;
+  logic                   upd_mark;
+  logic                   upd_closes;
+  logic [   OOO_DIRS-1:0] upd_target;  // own direction, or the free one allocated
+  logic [   OOO_SEGS-1:0] upd_ahead;
+  logic [OOO_COUNT_W-1:0] upd_purge;
+  logic [   OOO_DIRS-1:0] upd_close_set;
+  logic [   OOO_DIRS-1:0] upd_hold;  // directions of the job's entry
+  logic [   OOO_DIRS-1:0] upd_writes;  // directions whose list or flags the update writes
+  logic [   OOO_DIRS-1:0] upd_marks;
+  logic [   OOO_DIRS-1:0] upd_touch;
+  logic [   OOO_DIRS-1:0] upd_opens;
+  logic [  OOO_DIR_W-1:0] upd_index;
+
+  assign upd_opens  = (upd_insert && upd_alloc) ? upd_target : '0;
+  assign upd_writes = ((upd_insert || upd_trims) ? upd_target : '0) |
+                      (upd_closes ? upd_close_set : '0);
+  assign upd_marks  = (upd_mark && !upd_trims) ? upd_target : '0;
+  assign upd_touch  = upd_writes | upd_marks;
+  assign upd_index = OOO_DIR_W'(onehot_index(64'(upd_target)));
+
   // LOOK-UP
-  // Every job is compared with the table while no earlier job is being
-  // applied, so it sees the directions that the earlier job opened. A waiting
-  // job is looked up again in every cycle, so its decision sees the table as
-  // it stands at the start of the decision cycle.
+  // A job is looked up only while the decision stage is empty, and a waiting
+  // job is looked up again in every cycle. Each look-up sees the table as it
+  // will stand at the start of the next cycle: the pending allocation counts
+  // as valid, and a direction emptied by this cycle's release or drain counts
+  // as free.
   logic [OOO_DIRS-1:0] look_dir;
   logic [OOO_DIRS-1:0] look_entry;
   logic [    WAYS-1:0] look_ways;
@@ -76,29 +106,31 @@ module ndp_disp_ooo
   logic                look_job_dir;
   logic [OOO_DIRS-1:0] emptied;
   logic [OOO_DIRS-1:0] kept;
+  logic [OOO_DIRS-1:0][ENTRY_W-1:0] kept_entry;
+  logic [OOO_DIRS-1:0] kept_side;
+  logic                drain;
 
   assign look_job_entry = s2_valid ? s2_job.entry : job.entry;
   assign look_job_dir   = s2_valid ? s2_job.dir : job.dir;
 
-  // A direction whose last segment leaves in this cycle counts as free. The
-  // drain is taken without the decision's drop, which is exact because the
-  // look-up registers are only used after a cycle in which no decision went.
   always_comb begin
     for (int k = 0; k < OOO_DIRS; k++) begin
       emptied[k] = (dir_count[k] == OOO_COUNT_W'(1)) &&
-          ((release_take && release_pick[k]) || (drain_ready && drain_pick[k]));
+          ((release_take && release_pick[k]) || (drain && drain_pick[k]));
+      kept_entry[k] = upd_opens[k] ? s2_job.entry : dir_entry[k];
+      kept_side[k] = upd_opens[k] ? s2_job.dir : dir_side[k];
     end
   end
 
-  assign kept = dir_valid & ~emptied;
+  assign kept = (dir_valid & ~emptied) | upd_opens;
 
   always_comb begin
     look_ways = '0;
     for (int k = 0; k < OOO_DIRS; k++) begin
-      look_entry[k] = kept[k] && (dir_entry[k] == look_job_entry);
-      look_dir[k]   = look_entry[k] && (dir_side[k] == look_job_dir);
-      if (kept[k] && (dir_entry[k][ENTRY_W-1:2] == look_job_entry[ENTRY_W-1:2])) begin
-        look_ways[dir_entry[k][1:0]] = 1'b1;
+      look_entry[k] = kept[k] && (kept_entry[k] == look_job_entry);
+      look_dir[k]   = look_entry[k] && (kept_side[k] == look_job_dir);
+      if (kept[k] && (kept_entry[k][ENTRY_W-1:2] == look_job_entry[ENTRY_W-1:2])) begin
+        look_ways[kept_entry[k][1:0]] = 1'b1;
       end
     end
   end
@@ -121,7 +153,7 @@ module ndp_disp_ooo
     end
   end
 
-  // APPLY STAGE
+  // DECISION STAGE
   logic [OOO_DIRS-1:0] s2_dir;
   logic [OOO_DIRS-1:0] s2_entry;
   logic [    WAYS-1:0] s2_ways;
@@ -161,15 +193,11 @@ module ndp_disp_ooo
   logic  [      OOO_DIR_W-1:0] peer_index;
   logic  [OOO_DIR_CELLS_W-1:0] own_cells;
   logic  [OOO_DIR_CELLS_W-1:0] peer_cells;
-  logic  [      OOO_DIR_W-1:0] free_index;
-  logic  [      OOO_DIR_W-1:0] s2_index;
   held_t [       OOO_SEGS-1:0] cur_list;
   logic  [    OOO_COUNT_W-1:0] cur_count;
 
   assign matched    = |s2_dir;
   assign hit_index  = OOO_DIR_W'(onehot_index(64'(s2_dir)));
-  assign free_index = OOO_DIR_W'(onehot_index(64'(s2_free)));
-  assign s2_index   = matched ? hit_index : free_index;
   assign cur_list   = list[hit_index];
   assign cur_count  = matched ? dir_count[hit_index] : '0;
   assign peer_pick  = s2_entry & ~s2_dir & dir_valid;
@@ -180,7 +208,8 @@ module ndp_disp_ooo
   assign blocked    = matched && dir_freeing[hit_index];
 
   // A job of an entry whose covered heads are still being freed waits, so the
-  // drain never shifts a list that the job changes in the same cycle.
+  // drain never shifts a list that the job changes. A direction being freed
+  // is left alone by every job, so the update never names one.
   assign s2_wait    = |(s2_entry & dir_purging);
 
   // HOLD
@@ -194,7 +223,6 @@ module ndp_disp_ooo
   logic    [       OOO_POOL_W:0] pool_sum;
   logic    [OOO_DIR_CELLS_W+1:0] entry_sum;
   reason_e                       hold_reason;
-  held_t   [       OOO_SEGS-1:0] inserted;
 
   assign new_seg.seq = s2_job.seq;
   assign new_seg.span = job_span(s2_job.pay_len, s2_job.flags[TCP_FIN]);
@@ -231,19 +259,6 @@ module ndp_disp_ooo
       hold_reason = RSN_OOO_TABLE;
     end else if (pool_sum > (OOO_POOL_W + 1)'(OOO_POOL_CELLS)) begin
       hold_reason = RSN_OOO_POOL;
-    end
-  end
-
-  // The list is sorted, so the segments before the new one form a prefix.
-  always_comb begin
-    for (int s = 0; s < OOO_SEGS; s++) begin
-      if (ahead[s]) begin
-        inserted[s] = cur_list[s];
-      end else if ((s == 0) || ahead[s-1]) begin
-        inserted[s] = new_seg;
-      end else begin
-        inserted[s] = cur_list[s-1];
-      end
     end
   end
 
@@ -290,11 +305,13 @@ module ndp_disp_ooo
 
   // DRAIN
   // Freed directions and covered heads give back one segment a cycle from the
-  // head, in the cycles that the apply stage leaves the command register free.
+  // head. The drain gives the command register to a segment to be held
+  // while it is decided, judged from registers, so the drain enable never
+  // waits on the hold decision and the look-up forwards it exactly.
   logic  [ OOO_DIRS-1:0] drain_pending;
   logic  [OOO_DIR_W-1:0] drain_index;
-  logic                  drain;
   logic                  drain_last;
+  logic                  hold_decides;
   /* verilator lint_off UNUSEDSIGNAL */
   held_t                 drain_seg;  // only its handle, cells and RST flag are needed
   /* verilator lint_on UNUSEDSIGNAL */
@@ -312,14 +329,15 @@ module ndp_disp_ooo
   assign drain_pending = dir_freeing | dir_purging;
   assign drain_index   = OOO_DIR_W'(onehot_index(64'(drain_pick)));
   assign drain_ready   = (|drain_pending) && cmd_free;
-  assign drain         = drain_ready && !(s2_valid && !s2_wait && drop_new);
+  assign hold_decides  = s2_valid && !s2_wait && s2_job.hold;
+  assign drain         = drain_ready && !hold_decides;
   assign drain_last    = dir_count[drain_index] == OOO_COUNT_W'(1);
   assign drain_seg     = list[drain_index][0];
 
   // RELEASE
   // A job only marks its direction. The marked head leaves the table when
-  // the read-back path is free, in a cycle without an apply, so a burst of
-  // gap fillers never stalls the job stream and no release is lost.
+  // the read-back path is free and no job is in the decision stage, and never
+  // from a direction that the pending update writes.
   logic  [ OOO_DIRS-1:0] dir_release;
   logic  [ OOO_DIRS-1:0] release_ready;
   logic  [OOO_DIR_W-1:0] release_index;
@@ -332,7 +350,11 @@ module ndp_disp_ooo
   logic                  reading;
   logic                  reentry_valid_q;
 
-  assign release_ready = dir_release & dir_valid & ~dir_freeing & ~dir_purging;
+  // A mark alone is forwarded, so a gap filler's release can go in its update
+  // cycle. The head is then the segment at the job's end, as nothing was
+  // covered.
+  assign release_ready = (dir_release | upd_marks) & dir_valid & ~dir_freeing & ~dir_purging &
+                         ~upd_writes;
 
   always_comb begin
     release_pick = '0;
@@ -355,11 +377,11 @@ module ndp_disp_ooo
       dir_release <= '0;
     end else begin
       for (int k = 0; k < OOO_DIRS; k++) begin
-        if (release_take && (release_index == OOO_DIR_W'(k))) begin
+        if (release_take && release_pick[k]) begin
           dir_release[k] <= 1'b0;
-        end else if (s2_go && trims && (hit_index == OOO_DIR_W'(k))) begin
-          dir_release[k] <= release_mark;
-        end else if (s2_go && release_mark && (hit_index == OOO_DIR_W'(k))) begin
+        end else if (upd_trims && upd_target[k]) begin
+          dir_release[k] <= upd_mark;
+        end else if (upd_mark && upd_target[k]) begin
           dir_release[k] <= 1'b1;
         end else if (!dir_valid[k]) begin
           dir_release[k] <= 1'b0;
@@ -369,7 +391,13 @@ module ndp_disp_ooo
   end
 
   // TIMEOUT
+  // A timeout of the decided job's entry waits through the decision and
+  // update cycles, because the update writes from what the decision read.
   logic [OOO_DIRS-1:0] expired;
+  logic [OOO_DIRS-1:0] timeout_hold;
+  logic [OOO_DIRS-1:0] timeout_set;
+
+  assign timeout_hold = s2_valid ? s2_entry : (upd_valid ? upd_hold : '0);
 
   always_comb begin
     for (int k = 0; k < OOO_DIRS; k++) begin
@@ -377,14 +405,60 @@ module ndp_disp_ooo
     end
   end
 
-  // TABLE UPDATE
-  // Drains, releases and inserts touch different directions: a drain only a
-  // freed one, a release only in a cycle without an apply.
-  logic s2_apply;
-  logic s2_alloc;
+  assign timeout_set = expired & ~timeout_hold;
 
-  assign s2_apply = s2_go && insert;
-  assign s2_alloc = s2_apply && !matched;
+  // UPDATE CAPTURE
+  // Only the kind bits wait on the decision, and the rest is taken in every
+  // cycle of the stage.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      upd_valid  <= 1'b0;
+      upd_insert <= 1'b0;
+      upd_alloc  <= 1'b0;
+      upd_trims  <= 1'b0;
+      upd_mark   <= 1'b0;
+      upd_closes <= 1'b0;
+    end else begin
+      upd_valid  <= s2_go;
+      upd_insert <= s2_go && insert;
+      upd_alloc  <= !matched;
+      upd_trims  <= s2_go && trims;
+      upd_mark   <= s2_go && release_mark;
+      upd_closes <= s2_go && closing;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (s2_valid) begin
+      upd_target    <= matched ? s2_dir : s2_free;
+      upd_ahead     <= ahead;
+      upd_purge     <= purge_count;
+      upd_close_set <= s2_entry & dir_valid & ~dir_freeing;
+      upd_hold      <= s2_entry;
+    end
+  end
+
+  // TABLE UPDATE
+  // Drains, releases, timeouts and the update touch different directions: a
+  // drain only a freed or covered one, a release and a timeout never one that
+  // the update writes.
+  held_t [OOO_DIRS-1:0][OOO_SEGS-1:0] upd_list;
+
+  // The list is sorted, so the segments before the new one form a prefix.
+
+  always_comb begin
+    for (int k = 0; k < OOO_DIRS; k++) begin
+      for (int s = 0; s < OOO_SEGS; s++) begin
+        if (upd_ahead[s]) begin
+          upd_list[k][s] = list[k][s];
+        end else if ((s == 0) || upd_ahead[s-1]) begin
+          upd_list[k][s] = new_seg;
+        end else begin
+          upd_list[k][s] = list[k][s-1];
+        end
+      end
+    end
+  end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -412,8 +486,8 @@ module ndp_disp_ooo
           if (release_last) begin
             dir_valid[k] <= 1'b0;
           end
-        end else if (s2_apply && (s2_index == OOO_DIR_W'(k))) begin
-          if (s2_alloc) begin
+        end else if (upd_insert && upd_target[k]) begin
+          if (upd_alloc) begin
             dir_valid[k]   <= 1'b1;
             dir_freeing[k] <= 1'b0;
             dir_closed[k]  <= 1'b0;
@@ -424,12 +498,12 @@ module ndp_disp_ooo
             dir_count[k] <= dir_count[k] + OOO_COUNT_W'(1);
             dir_cells[k] <= dir_cells[k] + OOO_DIR_CELLS_W'(s2_job.cells);
           end
-        end else if (s2_go && trims && (hit_index == OOO_DIR_W'(k))) begin
-          dir_purge[k] <= purge_count;
-        end else if (s2_go && closing && s2_entry[k] && dir_valid[k] && !dir_freeing[k]) begin
+        end else if (upd_trims && upd_target[k]) begin
+          dir_purge[k] <= upd_purge;
+        end else if (upd_closes && upd_close_set[k]) begin
           dir_freeing[k] <= 1'b1;
           dir_closed[k]  <= 1'b1;
-        end else if (expired[k]) begin
+        end else if (timeout_set[k]) begin
           dir_freeing[k] <= 1'b1;
         end
       end
@@ -443,9 +517,9 @@ module ndp_disp_ooo
         for (int s = 0; s < OOO_SEGS - 1; s++) begin
           list[k][s] <= list[k][s+1];
         end
-      end else if (s2_apply && (s2_index == OOO_DIR_W'(k))) begin
-        list[k] <= inserted;
-        if (s2_alloc) begin
+      end else if (upd_insert && upd_target[k]) begin
+        list[k] <= upd_list[k];
+        if (upd_alloc) begin
           dir_entry[k] <= s2_job.entry;
           dir_side[k]  <= s2_job.dir;
         end
@@ -454,17 +528,10 @@ module ndp_disp_ooo
   end
 
   // STAMP
-  // The free direction that a waiting job would take is stamped in every
-  // cycle of the wait, so the stamp does not hang on the hold decision. The
-  // direction is not valid until that job allocates it, in a cycle that
-  // stamps it too, and an invalid direction never times out. A drained
-  // direction is never ready for a release, so a release stamp needs no
-  // drain check.
+  // An allocated direction is stamped at the edge at which it becomes valid.
   always_ff @(posedge clk) begin
     for (int k = 0; k < OOO_DIRS; k++) begin
-      if (release_take && release_pick[k]) begin
-        dir_stamp[k] <= now;
-      end else if (s2_valid && !matched && s2_free[k]) begin
+      if ((release_take && release_pick[k]) || upd_opens[k]) begin
         dir_stamp[k] <= now;
       end
     end
@@ -475,7 +542,7 @@ module ndp_disp_ooo
     if (!rst_n) begin
       held_cells <= '0;
     end else begin
-      held_cells <= held_cells + (s2_apply ? OOO_POOL_W'(s2_job.cells) : '0) -
+      held_cells <= held_cells + (upd_insert ? OOO_POOL_W'(s2_job.cells) : '0) -
                     (release_take ? OOO_POOL_W'(release_seg.cells) : '0) -
                     (drain ? OOO_POOL_W'(drain_seg.cells) : '0);
     end
