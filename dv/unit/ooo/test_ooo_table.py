@@ -24,6 +24,8 @@ def entry_of(set_index, way):
 # RELEASE CYCLE
 # The watched job is looked up in the cycle in which its direction's last held
 # segment is released or drained, so the direction is empty when it is decided.
+# A gap filler's release can go in its update cycle, one cycle after its
+# decision, and covered heads drain from the cycle after that.
 
 @cocotb.test()
 async def hold_in_release_cycle(dut):
@@ -55,7 +57,7 @@ async def hold_in_drain_cycle(dut):
     await bench.idle()
 
     bench.send(in_order(2, 1000, 1050))
-    late = bench.send(hold(3, 3000), after=1)
+    late = bench.send(hold(3, 3000), after=3)
     await bench.idle()
     bench.expect(1, RSN_OVERLAP)
     assert bench.drops[1][2] == late["taken_at"] + 1, \
@@ -76,7 +78,7 @@ async def hold_behind_covered_heads(dut):
     await bench.idle()
 
     bench.send(in_order(2, 1000, 1200))
-    late = bench.send(hold(3, 3000), after=1)
+    late = bench.send(hold(3, 3000), after=3)
     await bench.idle()
     bench.expect(1, RSN_OVERLAP)
     bench.expect(5, RSN_OVERLAP)
@@ -298,6 +300,169 @@ async def close_behind_hold(dut):
         await bench.idle()
         bench.expect(1, RSN_CLOSED)
         bench.assert_empty()
+
+
+# D43
+# A timeout or a close frees a direction's last segment in the look-up cycle
+# of a hold. The look-up must see the direction empty.
+
+@cocotb.test()
+async def timeout_frees_own_direction(dut):
+    """The free lands in the update cycle of a hold of another entry, in which a new hold of the
+    emptied direction is looked up. That hold opens a direction of its own with a fresh stamp."""
+    bench = await new_bench(dut, "timeout_frees_own_direction", timeout=20, tick_step=1)
+    hits = 0
+    for offset in range(14, 30):
+        await bench.reset()
+        bench.send(hold(1, 2000))
+        other = bench.send(hold(3, 7000, entry=OTHER), after=offset)
+        late = bench.send(hold(2, 3000), after=1)
+        await bench.cycles(120)
+        await bench.idle()
+        bench.expect(1, RSN_OOO_TABLE)
+        bench.expect(2, RSN_OOO_TABLE)
+        bench.expect(3, RSN_OOO_TABLE)
+        bench.assert_empty()
+        if bench.drops[1][2] == late["taken_at"] + 1 and late["taken_at"] == other["taken_at"] + 2:
+            hits += 1
+            assert 2 in bench.held, "hold looked up in the free cycle was not taken in"
+            assert bench.drops[2][2] - bench.held[2] > 20, "new direction freed with the old stamp"
+    assert hits, "the sweep never put the free in the look-up cycle"
+
+
+@cocotb.test()
+async def timeout_frees_pinned_way(dut):
+    """Three ways of set 7 are pinned and the first of them times out in the look-up cycle of a
+    hold on the fourth way, which then pins only three."""
+    bench = await new_bench(dut, "timeout_frees_pinned_way", timeout=20, tick_step=1)
+    hits = 0
+    for offset in range(12, 26):
+        await bench.reset()
+        bench.send(hold(10, 5000, entry=entry_of(7, 0)))
+        bench.send(hold(11, 5000, entry=entry_of(7, 1)), after=8)
+        bench.send(hold(12, 5000, entry=entry_of(7, 2)), after=2)
+        other = bench.send(hold(3, 7000, entry=OTHER), after=offset - 10)
+        late = bench.send(hold(1, 5000, entry=entry_of(7, 3)), after=1)
+        await bench.cycles(120)
+        await bench.idle()
+        for handle in (10, 11, 12, 3):
+            bench.expect(handle, RSN_OOO_TABLE)
+        bench.assert_empty()
+        if bench.drops[10][2] == late["taken_at"] + 1 and \
+                late["taken_at"] == other["taken_at"] + 2:
+            hits += 1
+            assert 1 in bench.held, "hold refused for a way that had just been emptied"
+        assert bench.outcome(1) == RSN_OOO_TABLE
+    assert hits, "the sweep never put the free in the look-up cycle"
+
+
+@cocotb.test()
+async def close_frees_own_direction(dut):
+    bench = await new_bench(dut, "close_frees_own_direction")
+    hits = 0
+    for gap in range(1, 5):
+        await bench.reset()
+        bench.send(hold(1, 2000))
+        bench.send(segment(0, FLOW, 0, 0, 0, hold=True, closes=True), after=2)
+        late = bench.send(hold(2, 3000), after=gap)
+        await bench.idle()
+        bench.expect(1, RSN_CLOSED)
+        if bench.drops[1][2] == late["taken_at"] + 1:
+            hits += 1
+            bench.expect(2, "held")
+        else:
+            assert bench.outcome(2) in ("held", RSN_OOO_TABLE)
+        bench.send(segment(0, FLOW, 0, 0, 0, hold=True, closes=True))
+        await bench.idle()
+        assert bench.outcome(2) in (RSN_CLOSED, RSN_OOO_TABLE)
+        bench.assert_empty()
+    assert hits, "the sweep never put the free in the look-up cycle"
+
+
+# D44
+# A job right behind the first hold of its entry, which is not yet in the
+# table, is looked up no earlier than that hold's update cycle.
+
+@cocotb.test()
+async def rst_behind_first_hold(dut):
+    bench = await new_bench(dut, "rst_behind_first_hold")
+    first = bench.send(hold(1, 2000))
+    reset = bench.send(in_order(0, 9000, 0, direction=1, rst=True, closes=True), after=1)
+    await bench.idle()
+    assert reset["taken_at"] == first["taken_at"] + 2, "the RST was not looked up in the update cycle"
+    bench.expect(1, RSN_CLOSED)
+    bench.assert_empty()
+
+
+@cocotb.test()
+async def filler_behind_first_hold(dut):
+    bench = await new_bench(dut, "filler_behind_first_hold")
+    first = bench.send(hold(1, 2000))
+    filler = bench.send(in_order(2, 1000, 1000), after=1)
+    await bench.idle()
+    assert filler["taken_at"] == first["taken_at"] + 2, \
+        "the gap filler was not looked up in the update cycle"
+    bench.expect(1, "released")
+    bench.send(in_order(1, 2000, 100))
+    await bench.idle()
+    bench.assert_empty()
+
+
+# D45
+# A timeout frees a two-segment direction while a gap filler of that direction
+# is looked up and decided. The filler covers and marks nothing, and each
+# segment leaves exactly once.
+
+@cocotb.test()
+async def timeout_under_gap_filler(dut):
+    bench = await new_bench(dut, "timeout_under_gap_filler", timeout=20, tick_step=1)
+    hits = set()
+    for end in (1150, 1100):
+        for offset in range(14, 30):
+            await bench.reset()
+            bench.send(hold(1, 1000))
+            bench.send(hold(2, 1100), after=1)
+            filler = bench.send(in_order(3, 900, end - 900), after=offset)
+            await bench.idle()
+            assert bench.outcome(1) in (RSN_OOO_TABLE, RSN_OVERLAP), \
+                f"first segment: {bench.outcome(1)}"
+            assert bench.outcome(2) in (RSN_OOO_TABLE, RSN_OVERLAP, "released"), \
+                f"second segment: {bench.outcome(2)}"
+            if bench.outcome(2) == "released":
+                bench.send(in_order(2, 1100, 100))
+                await bench.idle()
+            bench.assert_empty()
+            if bench.drops[1][2] == filler["taken_at"] + 1:
+                hits.add(end)
+                bench.expect(2, RSN_OOO_TABLE)
+    assert hits == {1150, 1100}, f"the free met the look-up only for fillers ending at {hits}"
+
+
+# D46 AND D47
+# A chain of eight releases, each one re-entering as an in-order job that
+# releases the next. The cycles per release are logged.
+
+@cocotb.test()
+async def release_chain_timing(dut):
+    bench = await new_bench(dut, "release_chain_timing")
+    for index in range(8):
+        bench.send(hold(10 + index, 2000 + 100 * index))
+    await bench.idle()
+
+    def back_in(job):
+        bench.send(in_order(job["handle"], job["seq"], 100))
+
+    bench.on_reentry = back_in
+    filler = bench.send(in_order(1, 1000, 1000))
+    await bench.idle()
+    for index in range(8):
+        bench.expect(10 + index, "released")
+    times = [bench.reentries[10 + index][1] for index in range(8)]
+    assert times == sorted(times), "releases out of order"
+    span = times[-1] - filler["taken_at"]
+    dut._log.info(f"release chain: 8 releases in {span} cycles, "
+                  f"{(times[-1] - times[0]) / 7:.1f} cycles a release")
+    bench.assert_empty()
 
 
 # RANDOM TRAFFIC
