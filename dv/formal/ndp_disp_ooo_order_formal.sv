@@ -132,6 +132,8 @@ module ndp_disp_ooo_order_formal
   logic                take_in_order;
   logic                s2_in_order;
   logic                s2_focus;
+  logic                s2_opens_focus;
+  logic                upd_focus;
   logic [        31:0] nxt;
   logic [        31:0] lower;  // N before the job in the apply stage
   logic [OOO_DIRS-1:0] hit_slot;
@@ -140,10 +142,15 @@ module ndp_disp_ooo_order_formal
   assign hit_slot      = job.pseudo ? '0 : dut.look_dir;
   assign take_in_order = hit_slot[focus] && !job.hold && moves_n(job) && (job.seq == nxt);
 
+  // The decided job stays in the stage's job register through its update
+  // cycle, in which its covers and mark are not yet in the table.
+  assign s2_opens_focus = dut.s2_go && dut.insert && !dut.matched && dut.s2_free[focus];
+  assign upd_focus      = dut.upd_valid && dut.upd_target[focus];
+
   always_ff @(posedge clk) begin
     if (taken && take_in_order) begin
       nxt <= end_of(job);
-    end else if (dut.s2_alloc && (dut.s2_index == focus)) begin
+    end else if (s2_opens_focus) begin
       nxt <= open_nxt;
     end
   end
@@ -155,7 +162,7 @@ module ndp_disp_ooo_order_formal
   end
 
   assign s2_focus = dut.s2_valid && dut.s2_dir[focus];
-  assign lower    = (s2_focus && s2_in_order) ? dut.s2_job.seq : nxt;
+  assign lower    = ((s2_focus || upd_focus) && s2_in_order) ? dut.s2_job.seq : nxt;
 
   // ENVIRONMENT
   always_comb begin
@@ -176,7 +183,7 @@ module ndp_disp_ooo_order_formal
     if (taken && hit_slot[focus] && !job.hold && moves_n(job) && !take_in_order) begin
       assume ((nxt - end_of(job)) < WINDOW);
     end
-    if (dut.s2_alloc && (dut.s2_index == focus)) begin
+    if (s2_opens_focus) begin
       assume (in_window(open_nxt, dut.s2_job.seq, span_of(dut.s2_job)));
     end
   end
