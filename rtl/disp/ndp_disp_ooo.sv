@@ -75,8 +75,9 @@ module ndp_disp_ooo
   logic                   upd_closes;
   logic [   OOO_DIRS-1:0] upd_target;  // own direction, or the free one allocated
   logic [   OOO_SEGS-1:0] upd_ahead;
+  logic [   OOO_SEGS-1:0] upd_below;  // covered heads, counted in the update cycle
   logic [OOO_COUNT_W-1:0] upd_purge;
-  logic [   OOO_DIRS-1:0] upd_close_set;
+  logic [   OOO_DIRS-1:0] upd_close_set;  // kept only for a closing job
   logic [   OOO_DIRS-1:0] upd_hold;  // directions of the job's entry
   logic [   OOO_DIRS-1:0] upd_writes;  // directions whose list or flags the update writes
   logic [   OOO_DIRS-1:0] upd_marks;
@@ -85,8 +86,7 @@ module ndp_disp_ooo
   logic [  OOO_DIR_W-1:0] upd_index;
 
   assign upd_opens  = (upd_insert && upd_alloc) ? upd_target : '0;
-  assign upd_writes = ((upd_insert || upd_trims) ? upd_target : '0) |
-                      (upd_closes ? upd_close_set : '0);
+  assign upd_writes = ((upd_insert || upd_trims) ? upd_target : '0) | upd_close_set;
   assign upd_marks  = (upd_mark && !upd_trims) ? upd_target : '0;
   assign upd_touch  = upd_writes | upd_marks;
   assign upd_index = OOO_DIR_W'(onehot_index(64'(upd_target)));
@@ -271,7 +271,6 @@ module ndp_disp_ooo
   logic                   moves;
   logic [   OOO_SEGS-1:0] below_end;
   logic [   OOO_SEGS-1:0] at_end;
-  logic [OOO_COUNT_W-1:0] purge_count;
   logic                   trims;
   logic                   release_mark;
   logic                   closing;
@@ -281,11 +280,16 @@ module ndp_disp_ooo
   assign closing = s2_job.closes;
 
   always_comb begin
-    purge_count = '0;
     for (int s = 0; s < OOO_SEGS; s++) begin
       below_end[s] = occupied[s] && seq_lt(cur_list[s].seq, job_end);
       at_end[s]    = occupied[s] && (cur_list[s].seq == job_end);
-      purge_count  = purge_count + OOO_COUNT_W'(below_end[s]);
+    end
+  end
+
+  always_comb begin
+    upd_purge = '0;
+    for (int s = 0; s < OOO_SEGS; s++) begin
+      upd_purge = upd_purge + OOO_COUNT_W'(upd_below[s]);
     end
   end
 
@@ -409,7 +413,9 @@ module ndp_disp_ooo
 
   // UPDATE CAPTURE
   // Only the kind bits wait on the decision, and the rest is taken in every
-  // cycle of the stage.
+  // cycle of the stage. The close set stands whether or not the close goes,
+  // because releases wait anyway while the job stays in the stage, and that
+  // keeps the decision off the release pick.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       upd_valid  <= 1'b0;
@@ -432,9 +438,16 @@ module ndp_disp_ooo
     if (s2_valid) begin
       upd_target    <= matched ? s2_dir : s2_free;
       upd_ahead     <= ahead;
-      upd_purge     <= purge_count;
-      upd_close_set <= s2_entry & dir_valid & ~dir_freeing;
+      upd_below     <= below_end;
       upd_hold      <= s2_entry;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      upd_close_set <= '0;
+    end else begin
+      upd_close_set <= (s2_valid && closing) ? (s2_entry & dir_valid & ~dir_freeing) : '0;
     end
   end
 
