@@ -828,8 +828,10 @@ decision cycle to the end of the update cycle:
 * Releases do not run while the decision stage holds a job, taken from the
   stage's valid register, so a job's wait (behind covered heads or a busy
   packet-table port or command register) adds to release latency. In an
-  update cycle they skip the direction that the update writes and every
-  direction of its close set.
+  update cycle they skip the direction whose list the update writes and
+  every direction of its close set. A mark alone is forwarded, so the marked
+  head of a gap filler that covered nothing can leave in the update cycle,
+  and the release then consumes the mark that the update would set.
 * A job waits while a direction of its entry has covered heads to drain. A
   direction that the update writes is neither being freed nor has covered
   heads, so it has nothing to drain until the update is applied. Covered
@@ -887,7 +889,9 @@ New stalls and bypasses
   its entry is decided or updated. A drain waits in the decision cycles of
   a segment to be held. Covered heads drain from the cycle after the update
   cycle, so the next job of the same entry waits one cycle more than
-  before, and each release of a chain starts one cycle later.
+  before, and a release behind covered heads starts one cycle later. A
+  release chain without covered heads keeps its pace, because the mark is
+  forwarded.
 
 The access budget row of the specification gives the new cycles. A job
 that needs the table is looked up in cycle c, decided in c + 1 and updated
@@ -935,8 +939,8 @@ plan above carries their fixes.
      - critical
      - Holds. A release or drain in the look-up or a waiting cycle lands
        before the decision reads the list, releases never run in a decision
-       cycle nor on the direction that the update writes, and a job decides
-       only after the covered heads of its entry have drained.
+       cycle nor on a direction whose list the update writes, and a job
+       decides only after the covered heads of its entry have drained.
      - ``test_ooo_table.release_then_copy_at_n`` and ``cover_marked_head``.
        Checker rule ``a_update_alone``.
    * - D38

@@ -762,7 +762,8 @@ applies drops it:
 The conditions are judged against the table as it stands in the cycle in
 which the segment is decided. A direction whose last held segment has left
 by then, released or freed, holds nothing and no longer takes a place in the
-table or a way of its set.
+table or a way of its set. The outcome of a decision is written to the table
+in the next cycle, and a job decided after it sees it.
 
 Otherwise it is taken in and counted by counter 57. A dropped segment
 releases its pin with no cells. ``OVERLAP`` follows ``CLASS_HOST`` bit 15,
@@ -817,7 +818,8 @@ time, each once the previous released segment has been read back from the
 packet table and taken by ndp_flow. An in-order job of the direction that
 arrives while a marked head is still in the table covers that head, which is
 then freed as covered, and the mark moves to the segment at the new
-job's end, or is cleared when there is none.
+job's end, or is cleared when there is none. No head is released while a
+job waits for its decision, so that wait adds to the release latency.
 
 Close and timeout
 ~~~~~~~~~~~~~~~~~
@@ -831,7 +833,9 @@ Close and timeout
   in, renewed at every release from it. When the current tick minus that
   tick, modulo 2^16, is greater than ``TIMEOUT_HOLD``, every segment of the
   direction is freed with ``OOO_TABLE``. The reset value 16'hFFFF never
-  expires.
+  expires. An expired direction is freed only while no job of its cache
+  entry is being decided or written to the table, so a segment decided just
+  before the expiry is freed with the others.
 
 Freed segments leave one a cycle, release their pins with no cells and
 return their buffer cells. They are counted as drops of their reason.
@@ -1450,10 +1454,14 @@ per packet to each per-entry array are:
        pipeline
      - one-read-one-write, eight directions a word
    * - out-of-order table
-     - 1 look-up of every job, and one update in the next cycle for a job
-       that is held, marks a release or closes its flow (the next job waits
-       for that cycle, so such jobs take at most one every two cycles); one
-       head removed a cycle by a release or a free, in other cycles
+     - 1 look-up of every job. A job that is held, marks a release or
+       closes its flow is decided in the next cycle and written to the table
+       in the cycle after, in which the next job can be looked up, so such
+       jobs take at most one every two cycles. One head is removed a cycle:
+       a release only when no job is being decided and never from a
+       direction being written, a free or covered head in every cycle but
+       the decision of a segment to be held. Covered heads leave from the
+       cycle after the write.
      - registers
    * - packet table, held segments
      - 1 job write when held, 1 job read at release

@@ -186,15 +186,27 @@ Timing
   change touched moved by up to 400 ps between runs.
 * The timing changes to ndp_flow and ndp_act were measured on each unit
   synthesized alone, with inputs at 30% of the period.
-* The out-of-order table's hold decision drives the update enables of all
-  its directions in the cycle it is made. Registering the update closed the
-  path in a unit run (+240 ps), but its review found removals that the
-  look-up did not see (review rows D37 to D42), so it was withdrawn. A plan
-  that forwards the pending update to the look-up is written in the design
-  review and waits for its review, and its RTL is not built.
-* The out-of-order table's look-up now takes the removals of its own cycle
-  and the job of the decision stage. Synthesis has not been run on it, so
-  the figure of ndp_disp above is from the RTL before that change.
+* The out-of-order table's update is now applied from a register in the
+  cycle after its hold decision, with the pending allocation and every
+  removal forwarded to the look-up (design review, the forwarded registered
+  update). The figure of ndp_disp above is from ``make synth`` on the RTL
+  before that change, and ``make synth`` has not been run since.
+  In unit runs of ndp_disp alone (large build, inputs at 30% of the
+  period, the synthesis step of ``make pnr`` and then the netlist timed as
+  written, unbuffered) the table's worst path went from -373 ps (the hold
+  decision into a direction's cell count, 17,575 failing endpoints in the
+  table) to -141 ps (the look-up registers into the covered-head count of
+  the update register, 6 endpoints). A second run, with that count moved to
+  the update cycle, gave -155 ps on the decision's drop command and the
+  ``held_evt`` port (60 endpoints), paths that the change left as they were
+  and that passed by 169 ps in the first run. The worst path of ndp_disp in
+  those runs is in its queue (-4,495 ps before, -4,485 ps after), which the
+  change does not touch and which ``make synth`` does not report as
+  failing, so the unit runs are not comparable with the figure above.
+* The 50 Gb/s run with every minimum-size frame held once and released,
+  measuring ingress stalls (review row D46), has not been written.
+  ``test_ooo_table.release_chain_timing`` logs the cycles per release but
+  checks no bound, as the specification states none.
 
 Limits of the specification
 ---------------------------

@@ -857,12 +857,23 @@ Unit tests
        ``last_cells_of_pool`` and ``entry_cap_both_directions`` (D40, two
        jobs back to back); ``expiry_around_reopen`` (D41);
        ``reset_command_behind_hold`` and ``close_behind_hold`` (D42);
+       ``timeout_frees_own_direction``, ``timeout_frees_pinned_way`` and
+       ``close_frees_own_direction`` (D43, a timeout or close frees a last
+       segment in the look-up cycle of a hold, swept across the cycle);
+       ``rst_behind_first_hold`` and ``filler_behind_first_hold`` (D44);
+       ``timeout_under_gap_filler`` (D45, fillers ending inside and at the
+       end of the first of two segments being freed);
+       ``release_chain_timing`` (D46 and D47, eight chained releases, cycles
+       per release logged, no bound checked);
        ``segment_count_and_overlap``; and ``random_traffic`` on two seeds
        (six flows on two sets, back-pressure, closes and a hold timeout of
-       300 ticks). The D rows run against the update in the decision cycle,
-       and D38 is the first three tests. The checker's
-       ``a_lookup_current`` holds the look-up registers to the table of the
-       decision cycle
+       300 ticks). D38 is the first three tests with those of D43. The
+       checker's ``a_lookup_current`` holds the look-up registers to the
+       table of the decision cycle, ``a_update_alone`` keeps releases,
+       drains and timeouts off the directions of a pending update,
+       ``a_update_not_freeing`` keeps the update off a direction being
+       freed, ``a_update_between`` keeps the update out of a decision cycle
+       and ``a_alloc_stamped`` checks the stamp of an allocated direction
 
 Coverage
 --------
