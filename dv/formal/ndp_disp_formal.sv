@@ -27,6 +27,10 @@ module ndp_disp_formal
     input logic [ENGINES-1:0] release_any,
     input logic [       15:0] quantum,
 
+    // ENTRY FILLS
+    input logic               fill_valid,
+    input logic [ENTRY_W-1:0] fill_entry,
+
     // DIRECTION WATCHED FOR ORDER
     input logic [DIR_W-1:0] watch
 );
@@ -73,17 +77,30 @@ module ndp_disp_formal
   // only the bucket bits that pick the pseudo-direction are kept, and lengths
   // stay below 8 bytes against a quantum below 16, so a period can still end
   // by the quantum after one job or several, or by an empty queue.
+  // NDP_NARROW keeps jobs and fills to entries 0 and 1 (four tracked
+  // directions and two pseudo-directions) and lengths and the quantum below
+  // 4, so that the owner proof reaches a second service period.
+`ifdef NDP_NARROW
+  localparam int ENTRY_MASK = 1;
+  localparam int BUCKET_MASK = 1 << $clog2(WAYS);
+  localparam int LEN_MASK = 3;
+  localparam int QUANTUM_MASK = 3;
+`else
+  localparam int ENTRY_MASK = (1 << ENTRY_W) - 1;
   localparam int BUCKET_MASK = ((1 << PSEUDO_W) - 1) << $clog2(WAYS);
+  localparam int LEN_MASK = 7;
+  localparam int QUANTUM_MASK = 15;
+`endif
 
   always_comb begin
     job.valid        = job_valid;
     job.data         = '0;
     job.data.handle  = job_handle;
-    job.data.entry   = job_entry;
+    job.data.entry   = job_entry & ENTRY_W'(ENTRY_MASK);
     job.data.pseudo  = job_pseudo;
     job.data.dir     = job_dir;
     job.data.flow_id = job_flow_id & FLOW_ID_W'(BUCKET_MASK);
-    job.data.pay_len = job_pay_len & LEN_W'(7);
+    job.data.pay_len = job_pay_len & LEN_W'(LEN_MASK);
   end
 
   assign reentry.ready  = 1'b1;
@@ -238,22 +255,24 @@ module ndp_disp_formal
 
   always_comb begin
     cfg         = '0;
-    cfg.quantum = quantum & 16'hf;
+    cfg.quantum = quantum & 16'(QUANTUM_MASK);
   end
 
   /* verilator lint_off PINCONNECTEMPTY */
   ndp_disp u_disp (
-      .clk     (clk),
-      .rst_n   (rst_n),
-      .cfg     (cfg),
-      .now     ('0),
-      .job     (job),
-      .ptab    (ptab),
-      .sctx    (sctx),
-      .eng     (eng),
-      .reentry (reentry),
-      .disp_cmd(disp_cmd),
-      .held_evt()
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .cfg       (cfg),
+      .now       ('0),
+      .job       (job),
+      .ptab      (ptab),
+      .sctx      (sctx),
+      .eng       (eng),
+      .reentry   (reentry),
+      .disp_cmd  (disp_cmd),
+      .fill_valid(fill_valid),
+      .fill_entry(fill_entry & ENTRY_W'(ENTRY_MASK)),
+      .held_evt  ()
   );
   /* verilator lint_on PINCONNECTEMPTY */
 
@@ -421,6 +440,56 @@ module ndp_disp_formal
       cover (watch_take && arrived_count > (CELL_W + 1)'(1));
       cover (|(eng.done_valid & eng.done_ready));
       cover (|eng.release_dir);
+    end
+  end
+`endif
+
+  // REACH OF THE OWNER BOUND
+  // Engines and the scan-part port are always ready here, and only tracked
+  // jobs of entry 0 arrive, with no fills. This only narrows the search:
+  // every trace found is a trace of the proof's environment too.
+`ifdef NDP_REACH_OWNER
+  logic [ENGINES-1:0] period_start;
+  logic [ENGINES-1:0] released_once;
+  logic [ENGINES-1:0] again;
+
+  for (genvar e = 0; e < ENGINES; e++) begin : g_period
+    assign period_start[e] = cmd_take[e] && eng.cmd[e].start;
+  end
+
+  always_comb begin
+    assume (cmd_ready == '1 && done_any == '1 && release_any == '1);
+    assume (ld_ready && ld_rsp_any && st_ready);
+    assume (!fill_valid && !job_pseudo && job_entry == '0);
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      released_once <= '0;
+    end else begin
+      released_once <= released_once | eng.release_dir;
+    end
+  end
+
+  // A direction starts again once an engine that held it has released it.
+  always_comb begin
+    again = '0;
+    for (int e = 0; e < ENGINES; e++) begin
+      for (int f = 0; f < ENGINES; f++) begin
+        if (period_start[e] && released_once[f] && !holding[f] && held_dir[f] == cmd_dir[e]) begin
+          again[e] = 1'b1;
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    if (rst_n) begin
+      for (int e = 0; e < ENGINES; e++) begin
+        cover (eng.release_dir[e]);
+      end
+      cover (|(cmd_take & ~period_start));
+      cover (|again);
     end
   end
 `endif
