@@ -445,9 +445,9 @@ module ndp_disp_formal
 `endif
 
   // REACH OF THE OWNER BOUND
-  // Engines and the scan-part port are always ready here, and only tracked
-  // jobs of entry 0 arrive, with no fills. This only narrows the search:
-  // every trace found is a trace of the proof's environment too.
+  // Engines and the scan-part port are always ready here, and jobs name
+  // entry 0 only, with no fills. This only narrows the search: every trace
+  // found is a trace of the proof's environment too.
 `ifdef NDP_REACH_OWNER
   logic [ENGINES-1:0] period_start;
   logic [ENGINES-1:0] released_once;
@@ -460,7 +460,7 @@ module ndp_disp_formal
   always_comb begin
     assume (cmd_ready == '1 && done_any == '1 && release_any == '1);
     assume (ld_ready && ld_rsp_any && st_ready);
-    assume (!fill_valid && !job_pseudo && job_entry == '0);
+    assume (!fill_valid && job_entry == '0);
   end
 
   always_ff @(posedge clk) begin
