@@ -72,19 +72,26 @@ value.
    * - packet-buffer cells (``formal_pbuf_cells``)
      - 4 cells
    * - one engine per direction (``formal_disp_owner``)
+     - 2 cells, 8 cache entries (16 tracked directions and 8
+       pseudo-directions) of which jobs and fills name only entries 0 and 1,
+       2 engines, 2 waiting directions per pseudo-direction, 32 flows,
+       payload lengths below 4 bytes in a 3-bit length field, a quantum
+       below 4 against a 5-bit byte count, and an idle stand-in for the
+       out-of-order table
+   * - arrival order per direction (``formal_disp_order``)
      - 4 cells, 8 cache entries (16 tracked directions and 8
        pseudo-directions), 2 engines, an out-of-order table of 2 directions
        x 2 segments, 2 waiting directions per pseudo-direction, payload
        lengths below 8 bytes and a quantum below 16
-   * - arrival order per direction (``formal_disp_order``)
-     - the same as ``formal_disp_owner``
    * - release order of the out-of-order table (``formal_disp_ooo_order``)
      - none reduced: 16 directions of 8 segments
    * - pins of the context cache (``formal_flow_pins``)
      - none reduced: 256 sets of 4 ways, 8 MSHRs, 4 write-back slots
    * - miss bound (``formal_flow_miss_bound``)
      - none reduced: 8 MSHRs, 32 parked descriptors
-   * - reach of the dispatcher bound (``formal_disp_reach``)
+   * - reach of the order bound (``formal_disp_reach``)
+     - the same as ``formal_disp_order``
+   * - reach of the owner bound (``formal_disp_owner_reach``)
      - the same as ``formal_disp_owner``
 
 Clock, reset and enable

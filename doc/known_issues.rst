@@ -28,15 +28,26 @@ Open faults and ordering costs
 Verification gaps
 -----------------
 
-* The dispatcher's formal proofs (one engine a direction, arrival order)
-  are bounded at depth 23 on 4 cells, with payload lengths under 8 bytes and
-  a quantum under 16. The bound reaches each engine's first command, both
-  engines starting together and engine 0's release, but never a second
-  command within a period, a release by engine 1 or a second service period
-  of a direction. A copy of the queue that never sets the in-service flag
-  passes the owner proof at this depth. No unbounded proof was found: PDR
-  did not converge in eight minutes and k-induction needs invariants of the
-  queue pipeline that are not written.
+* The dispatcher's one-engine-a-direction proof is bounded at depth 39 on
+  2 cells, with jobs and fills on cache entries 0 and 1 only, payload
+  lengths and the quantum below 4, and an idle stand-in for the
+  out-of-order table. Its cover run reaches a second command within a
+  period (cycle 30), engine 1's release (cycle 23) and a second service
+  period of a direction (cycle 38), and a copy of the queue that never sets
+  the in-service flag fails it in cycle 25. Nothing past the second
+  service period of a direction is checked. With all eight entries, lengths
+  below 8 and a quantum below 16, the 2-cell proof had used 181 s of CPU by
+  step 34 and grew by 20 to 30 s a step, so the narrower jobs were kept.
+* The arrival-order proof is bounded at depth 23 on 4 cells, with
+  payload lengths under 8 bytes and a quantum under 16. That bound reaches
+  each engine's first command, both engines starting together and engine
+  0's release, but never a second command within a period or a second
+  service period of a direction.
+* No unbounded proof of either dispatcher property was found. PDR did not
+  converge in eight minutes on 4 cells, nor in the two minutes of CPU it
+  was given on 2 cells with the narrower jobs. K-induction needs invariants
+  of the queue pipeline, the packet-table links behind the write FIFO and
+  the wait FIFOs, which are not written.
 * No test puts a load's error response in the very cycle in which its
   pause would rise. The register checker's rule for it was never seen to
   fire on a planted fault.
@@ -119,6 +130,10 @@ CI time
   coverage, builds on the jobserver, the longest tests first and optimized
   mutant builds). The test target set the time. On a 2-core machine the
   run is estimated at about 100 minutes, not measured.
+* The proofs of ``make formal`` take about 640 s of CPU in all, against
+  about 280 s before the owner proof went to depth 39 (about 320 s) and
+  gained its cover run (about 90 s). On 2 cores that adds about three
+  minutes to the target.
 * About half of each test's wall time is Python scheduling in the testbench
   (per-cycle coroutines, and the DRAM model's handling of the table clear's
   bucket writes).

@@ -992,7 +992,7 @@ top-level test runs.
    * - one engine at most holds a flow direction, from the command that
        starts its service period to its release
      - ``formal_disp_owner.sby``
-     - bounded, depth 23 (first service period only)
+     - bounded, depth 39 (second service period of a direction)
      - ``ndp_disp_chk`` (``a_start_owner``, ``a_period_owner``,
        ``a_one_holder``)
      - ``test_load.LoadSpreadTest`` and every top-level test
@@ -1047,7 +1047,13 @@ inputs stand for the neighbours, with these assumptions:
   id only the bits that pick the bucket's pseudo-direction are free,
   because the dispatcher reads no other. Payload lengths are kept below 8
   bytes and the quantum below 16, so a period can still be cut by the
-  quantum after one job or several, or end with an empty queue.
+  quantum after one job or several, or end with an empty queue. The owner
+  proof narrows this further to reach its depth: jobs and fills name only
+  cache entries 0 and 1, and payload lengths and the quantum stay below 4.
+  It also replaces the out-of-order table by ``ndp_disp_ooo_idle.sv``,
+  which takes every job and never holds, reads, writes or releases. That is
+  what the table does when no held segment is offered, and it keeps the
+  proof independent of the table's internals.
 * Out-of-order table: any job stream, with one watched slot, any one,
   whose direction follows a next expected sequence N. A held segment of it
   starts after N and ends within 2^30 of it, an in-order job starts at N,
@@ -1069,10 +1075,10 @@ inputs stand for the neighbours, with these assumptions:
   two packets parked in cycle 17, so the assumptions leave the window
   reachable.
 
-Both dispatcher proofs are bounded at depth 23, which covers the first
-service period of engine 0 up to its release and the start of engine 1's,
-but never a second period. The cover run ``formal_disp_reach.sby`` uses the
-same harness and parameters and fails unless each of its covers is reached
+The order proof is bounded at depth 23, which covers the first service
+period of engine 0 up to its release and the start of engine 1's, but never
+a second period. The cover run ``formal_disp_reach.sby`` uses the same
+harness and parameters and fails unless each of its covers is reached
 within depth 23. It shows that the bound reaches these points (cycles after
 reset):
 
@@ -1084,26 +1090,48 @@ reset):
 * a scan part taken back from an engine (cycle 21) and a direction
   released by an engine (cycle 22).
 
-Within the bound no engine gets a second command of a period, engine 1
-releases nothing, and no direction starts a second service period. A cover
-of a second period was still searching cycle 23 after a minute and a half,
-so its first cycle is not known. With Bitwuzla, ``make formal`` runs the
-owner proof in about 100 s and the order proof in under 3 minutes, one core
-each. Each further step roughly doubles the time: the owner proof took 2.5
-minutes to depth 24 and 5 minutes to depth 25. Yices took five times as long
-as Bitwuzla on the order proof at depth 21, and ABC's PDR ran for eight
-minutes on the owner proof with 4 cells without converging. An unbounded
-proof needs induction invariants for the queue pipeline and its bypasses,
-which are not written yet. Until then the SVA of the same properties in the
-top-level tests carries them past the first period.
+Within that bound no engine gets a second command of a period and no
+direction starts a second service period. On 4 cells each further step
+roughly doubles the time: the owner proof took 2.5 minutes to depth 24 and
+5 minutes to depth 25 there.
+
+The owner proof is therefore run on 2 cells and the narrowed jobs described
+above, bounded at depth 39. The cover run ``formal_disp_owner_reach.sby``
+uses its harness and parameters and fails unless each of its covers is
+reached within depth 39. It shows that the bound reaches:
+
+* a release by engine 0 in cycle 22 and by engine 1 in cycle 23,
+* a second command within a service period (cycle 30),
+* a second service period of a direction, started after the engine that
+  held it released it (cycle 38).
+
+To keep the search short, that cover run also holds the engines and the
+scan-part port always ready and offers jobs of entry 0 only, with no fills.
+This only narrows the environment, so every trace it finds is a trace of
+the proof's environment too. Without the narrowed entries, lengths and
+quantum, the 2-cell owner proof had used 181 s of CPU by step 34 and grew
+by 20 to 30 s a step.
+
+With Bitwuzla, ``make formal`` spends about 320 s of CPU on the owner proof
+(the last two steps take almost half of it), 90 s on its cover run and 85 s
+on the order proof, one core each. Boolector was slower than Bitwuzla on
+the 2-cell owner proof, and Yices took five times as long as Bitwuzla on
+the order proof at depth 21. ABC's PDR ran for eight
+minutes on the owner proof with 4 cells, and for two minutes of CPU with 2
+cells and the narrowed jobs, without converging. An unbounded proof needs
+induction invariants for the queue pipeline and its bypasses, the
+packet-table links behind the write FIFO and the wait FIFOs, which are not
+written yet. Until then the SVA of the same properties in the top-level
+tests carries them further.
 
 We ran two faults on copies of the queue against the bounded proofs. A copy
 that writes the head on every enqueue fails the order proof in cycle 19. A
 copy that never sets the in-service flag on the first dequeue of a period
-still passes the owner proof at depth 23. We did not trace why, and the
-likely reason is that the direction, queued again behind its own period,
-cannot reach the second engine within the bound. The owner proof at this
-depth does not guard the in-service flag.
+fails the owner proof in cycle 25. In its trace a second job of the
+direction arrives while engine 0 starts the direction, queues it again, and
+engine 1 is sent the start of it in cycle 25 while engine 0 holds it. The
+copy passed the earlier bound of depth 23 on 4 cells, which ended before
+that second start.
 
 The out-of-order proof and the pin proof are both bounded at depth 7.
 For the out-of-order table we wrote induction invariants (counts within the

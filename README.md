@@ -83,7 +83,7 @@ the host only after its verdict. Alerts leave on a 128-bit stream.
 | in-order cached 1,460-byte segment, last beat in to first beat out | 1,534 cycles at the port handshakes (target: payload + 96 = 1,556) | `make test` (`test_targets.CachedLatencyTest`) |
 | table swap of 4,096 states under line-rate traffic, cycles of the pause request | 4,105 with cached IMIX and 4,108 with 30% random-tuple SYNs (large build), no drop and no ingress stall (target: 4,300) | `make test` (`test_swap.SwapPauseCachedTest`, `SwapPauseRandomSynTest`) |
 | line and branch coverage of the design RTL, both builds merged | 98.9% of lines, 97.9% of branches, every unit over 90%, ten of ten cover properties hit, no exclusion | `make coverage` |
-| formal proofs at small sizes | seven proofs pass: packet-buffer cells (4) and the miss bound unbounded by k-induction, the dispatcher's one engine a direction and arrival order bounded at depth 23 with a cover run of what that depth reaches, the out-of-order release order and the cache pins bounded at depth 7; their SVA passes on the simulator of `tools/` in one top-level test | `make formal` |
+| formal proofs at small sizes | eight proofs pass: packet-buffer cells (4) and the miss bound unbounded by k-induction, the dispatcher's one engine a direction bounded at depth 39 on 2 cells (a second service period) and its arrival order at depth 23 on 4 cells, each with a cover run of what its depth reaches, the out-of-order release order and the cache pins bounded at depth 7; their SVA passes on the simulator of `tools/` in one top-level test | `make formal` |
 | one-line faults of the mutant table | 31 of 34 rows killed by their test, M31 proved equivalent, M23 and M28 waived | `make mutants` |
 | layout of ndp_tcp (large build), slow and fast corners | setup +499.1 / +1,155.7 ps, hold +22.9 / +4.6 ps, every net routed, no DRC fault, routed netlist proved equal to the RTL | `make pnr` |
 | layout of ndp_parse (large build) | routed with no DRC fault and proved equal, setup met, hold -23.9 ps at the fast corner (target: no negative slack) | `make pnr` |
