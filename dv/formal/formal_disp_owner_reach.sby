@@ -14,11 +14,6 @@ prep -top ndp_disp_formal
 flatten
 memory_map
 opt_clean
-simplemap t:$dff t:$dffe t:$sdff t:$sdffe t:$sdffce
-splitcells
-opt_clean
-splitcells
-opt_clean
 
 [files]
 params.py
