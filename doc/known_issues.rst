@@ -130,9 +130,9 @@ CI time
   coverage, builds on the jobserver, the longest tests first and optimized
   mutant builds). The test target set the time. On a 2-core machine the
   run is estimated at about 100 minutes, not measured.
-* The proofs of ``make formal`` take about 640 s of CPU in all, against
-  about 280 s before the owner proof went to depth 39 (about 320 s) and
-  gained its cover run (about 90 s). On 2 cores that adds about three
+* The proofs of ``make formal`` take about 505 s of CPU in all, against
+  about 280 s before the owner proof went to depth 39 (about 220 s) and
+  gained its cover run (about 56 s). On 2 cores that adds about two
   minutes to the target.
 * About half of each test's wall time is Python scheduling in the testbench
   (per-cycle coroutines, and the DRAM model's handling of the table clear's

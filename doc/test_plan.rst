@@ -1112,9 +1112,9 @@ the proof's environment too. Without the narrowed entries, lengths and
 quantum, the 2-cell owner proof had used 181 s of CPU by step 34 and grew
 by 20 to 30 s a step.
 
-With Bitwuzla, ``make formal`` spends about 320 s of CPU on the owner proof
-(the last two steps take almost half of it), 90 s on its cover run and 85 s
-on the order proof, one core each. Boolector was slower than Bitwuzla on
+With Bitwuzla, ``make formal`` spends about 220 s of CPU on the owner proof
+(the last two steps take 40% of it), 56 s on its cover run and 85 s on the
+order proof, one core each. Boolector was slower than Bitwuzla on
 the 2-cell owner proof, and Yices took five times as long as Bitwuzla on
 the order proof at depth 21. ABC's PDR ran for eight
 minutes on the owner proof with 4 cells, and for two minutes of CPU with 2
@@ -1127,11 +1127,11 @@ tests carries them further.
 We ran two faults on copies of the queue against the bounded proofs. A copy
 that writes the head on every enqueue fails the order proof in cycle 19. A
 copy that never sets the in-service flag on the first dequeue of a period
-fails the owner proof in cycle 25. In its trace a second job of the
-direction arrives while engine 0 starts the direction, queues it again, and
-engine 1 is sent the start of it in cycle 25 while engine 0 holds it. The
-copy passed the earlier bound of depth 23 on 4 cells, which ended before
-that second start.
+fails the owner proof in cycle 25. In its traces a second job of a
+direction arrives after engine 0 has started that direction and queues it
+again, so engine 1 is sent a start of the same direction in cycle 25 while
+engine 0 holds it or is still offered its own start. The copy passed the
+earlier bound of depth 23 on 4 cells, which ended before that second start.
 
 The out-of-order proof and the pin proof are both bounded at depth 7.
 For the out-of-order table we wrote induction invariants (counts within the
