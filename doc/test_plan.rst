@@ -1053,7 +1053,8 @@ inputs stand for the neighbours, with these assumptions:
   It also replaces the out-of-order table by ``ndp_disp_ooo_idle.sv``,
   which takes every job and never holds, reads, writes or releases. That is
   what the table does when no held segment is offered, and it keeps the
-  proof independent of the table's internals.
+  proof independent of the table's internals. The stand-in repeats the
+  table's ports, so a change of them must be made in it as well.
 * Out-of-order table: any job stream, with one watched slot, any one,
   whose direction follows a next expected sequence N. A held segment of it
   starts after N and ends within 2^30 of it, an in-order job starts at N,
