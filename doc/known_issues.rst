@@ -130,7 +130,7 @@ CI time
   coverage, builds on the jobserver, the longest tests first and optimized
   mutant builds). The test target set the time. On a 2-core machine the
   run is estimated at about 100 minutes, not measured.
-* The proofs of ``make formal`` take about 505 s of CPU in all, against
+* The proofs of ``make formal`` take about 515 s of CPU in all, against
   about 280 s before the owner proof went to depth 39 (about 220 s) and
   gained its cover run (about 56 s). On 2 cores that adds about two
   minutes to the target.
