@@ -2,10 +2,12 @@ import random
 from collections import deque
 
 import cocotb
-from cocotb.triggers import Event, RisingEdge
+from cocotb.triggers import ClockCycles, Event
 from cocotbext.axi import AxiBus, AxiResp
 from cocotbext.axi.axi_ram import AxiRamRead, AxiRamWrite
 from cocotbext.axi.memory import Memory
+
+from .fast_io import plan_pauses, quicken_channel
 
 
 def set_pauses(channel, generator):
@@ -77,8 +79,8 @@ class DelayedRamRead(AxiRamRead):
                 self.arrived.clear()
                 await self.arrived.wait()
             due, ar = self.pending.popleft()
-            while self.cycle() < due:
-                await RisingEdge(self.clock)
+            if due > self.cycle():
+                await ClockCycles(self.clock, due - self.cycle())
             self.reads += 1
             arid = int(ar.arid)
             address = int(ar.araddr)
@@ -232,6 +234,10 @@ class Dram(Memory):
         self.read_if.fault = self._fault
         for handler in (self.write_if, self.read_if):
             handler.log.setLevel("ERROR")
+        for sink in (self.write_if.aw_channel, self.write_if.w_channel, self.read_if.ar_channel):
+            quicken_channel(sink)
+        for source in (self.write_if.b_channel, self.read_if.r_channel):
+            plan_pauses(source)
 
     def fail_next(self, kind, low, high):
         """Answer SLVERR to the next read or write burst that starts in [low, high)."""

@@ -2,7 +2,6 @@ import os
 import random
 
 import cocotb
-from cocotb.clock import Clock
 from cocotb.triggers import ClockCycles, RisingEdge
 from cocotbext.axi import (AxiLiteBus, AxiLiteMaster, AxiStreamBus, AxiStreamFrame,
                            AxiStreamSink, AxiStreamSource)
@@ -11,12 +10,13 @@ from pyuvm import (uvm_analysis_port, uvm_component, uvm_driver, uvm_env, uvm_se
 
 from model import dfa as dfa_model
 from model import frames, ndp
-from . import regs
+from . import cycles, regs
+from .cycles import CLOCK_PS
 from .dram import Dram, set_pauses
+from .fast_io import quicken, quicken_source
 from .rst_check import RstChecker
 from .scoreboard import Scoreboard
 
-CLOCK_PS = 2500
 SMALL = os.environ.get("NDP_BUILD", "large") == "small"
 CELLS = 512 if SMALL else 2048
 ENGINES = 4 if SMALL else 20
@@ -158,7 +158,6 @@ class Bench:
     def __init__(self, dut, seed=1):
         self.dut = dut
         self.rng = random.Random(seed)
-        self.cycle = 0
         self.last_activity = 0
         self.model = new_model()
         self.model.time_source = lambda: self.cycle
@@ -173,20 +172,21 @@ class Bench:
         self.dram = Dram(dut, dut.clk, dut.rst_n, lambda: self.cycle)
         for model in (self.rx, self.tx, self.alert, self.ctl.write_if, self.ctl.read_if):
             model.log.setLevel("WARNING")
+        quicken_source(self.rx)
+        quicken(self.tx)
+        quicken(self.alert)
         self.rsts = RstChecker()
         self.dfa = None
         self.image = None
 
-    async def _count(self):
-        while True:
-            await RisingEdge(self.dut.clk)
-            self.cycle += 1
+    @property
+    def cycle(self):
+        return cycles.count()
 
     async def start(self):
         # reset low before the first edge, so no checker samples rst_n at its random initial value
         self.dut.rst_n.value = 0
-        cocotb.start_soon(Clock(self.dut.clk, CLOCK_PS, unit="ps").start(start_high=False))
-        cocotb.start_soon(self._count())
+        cycles.start(self.dut.clk)
         await self.reset()
 
     async def reset(self, cycles=10):
