@@ -7,6 +7,7 @@ import json
 import os
 import re
 import pathlib
+import resource
 import shutil
 import signal
 import subprocess
@@ -21,6 +22,7 @@ DV = ROOT / "dv"
 TESTS = DV / "tests"
 UNITS = DV / "unit"
 KNOWN_FAILURES = TESTS / "known_failures.txt"
+REGRESS_ONLY = TESTS / "regress_only.txt"
 TIMES = ROOT / "build" / "test_times.json"
 SEED_TIMES = TESTS / "test_times.json"
 COVERAGE = ROOT / "build" / "coverage"
@@ -104,6 +106,21 @@ def known_failures():
                 name, _, reason = line.partition(" ")
                 known[name] = reason.strip()
     return known
+
+
+def regress_only():
+    """BUILD:MODULE.TEST REASON, one a line: top-level tests that run only in the regression."""
+    listed = {}
+    if REGRESS_ONLY.exists():
+        for line in REGRESS_ONLY.read_text().splitlines():
+            line = line.strip()
+            if line and not line.startswith("#"):
+                name, _, reason = line.partition(" ")
+                build_kind, _, label = name.partition(":")
+                if build_kind not in ("large", "small") or "." not in label or not reason.strip():
+                    raise SystemExit(f"{REGRESS_ONLY.name}: not BUILD:MODULE.TEST REASON: {line}")
+                listed[(build_kind, label)] = reason.strip()
+    return listed
 
 
 def parse_results(path, module):
@@ -190,12 +207,14 @@ class Model:
         self.quick = False
         self.coverage = False
         self.build_jobs = None
+        self.skipped = set()            # MODULE.TEST labels left out
 
     def tests(self):
         out = []
         for module in self.modules:
             for name in self.testcases.get(module) or discover(module, self.python_path) or [None]:
-                out.append((module, name))
+                if f"{module}.{name}" not in self.skipped:
+                    out.append((module, name))
         return out
 
     def build(self, log):
@@ -249,16 +268,18 @@ class Model:
         return True
 
     def run_test(self, module, name, seed, timeout):
-        """Runs one test in its own process; returns (results, figures, note)."""
+        """Runs one test in its own process; returns (results, figures, note, CPU seconds)."""
         label = f"{module}.{name}" if name else module
         results_xml = self.build_dir / f"results-{label}.xml"
         log_file = self.build_dir / f"{label}.log"
-        for stale in (results_xml, log_file):
+        cpu_file = self.build_dir / f"cpu-{label}.txt"
+        for stale in (results_xml, log_file, cpu_file):
             if stale.exists():
                 stale.unlink()
         request = {"module": module, "name": name, "top": self.top, "build": self.build_kind,
                    "build_dir": str(self.build_dir), "results": str(results_xml),
-                   "log": str(log_file), "seed": seed, "python_path": self.python_path}
+                   "log": str(log_file), "cpu": str(cpu_file), "seed": seed,
+                   "python_path": self.python_path}
         if self.coverage:
             points = COVERAGE / f"{self.name}-{self.build_kind}" / f"{label}.dat"
             points.parent.mkdir(parents=True, exist_ok=True)
@@ -284,7 +305,11 @@ class Model:
         if log_file.exists():
             figures = FIGURES.findall(log_file.read_text(errors="replace"))
         found = [] if note.startswith("TIMED OUT") else parse_results(results_xml, module)
-        return found or [(label, False)], figures, note
+        try:
+            cpu = float(cpu_file.read_text())
+        except (OSError, ValueError):
+            cpu = None
+        return found or [(label, False)], figures, note, cpu
 
 
 def child(request):
@@ -308,8 +333,17 @@ def child(request):
             plusargs=plusargs,
             log_file=request["log"])
     except SystemExit as error:
-        return int(error.code or 0)
-    return 0
+        status = int(error.code or 0)
+    else:
+        status = 0
+
+    # processor time of the simulator and this process, for the runner's summary
+    spent = 0.0
+    for who in (resource.RUSAGE_SELF, resource.RUSAGE_CHILDREN):
+        usage = resource.getrusage(who)
+        spent += usage.ru_utime + usage.ru_stime
+    pathlib.Path(request["cpu"]).write_text(f"{spent:.1f}\n")
+    return status
 
 
 def top_model(build_kind, selection, filelist):
@@ -453,6 +487,7 @@ def run_all(models, jobs, seed, timeout, implicit=True):
     # The last run's times order the tests, longest first; a fresh clone takes
     # the committed times of an earlier full run.
     durations = {}
+    processor = {}
     for source in (SEED_TIMES, TIMES):
         try:
             durations.update(json.loads(source.read_text()) if source.exists() else {})
@@ -469,16 +504,22 @@ def run_all(models, jobs, seed, timeout, implicit=True):
         key = f"{model.build_kind}:{label}"
         begin = time.monotonic()
         try:
-            found, seen, note = model.run_test(module, name, seed, timeout)
+            found, seen, note, cpu = model.run_test(module, name, seed, timeout)
         except Exception as error:
-            found, seen, note = [(label, False)], [], f"runner error: {error!r}"
+            found, seen, note, cpu = [(label, False)], [], f"runner error: {error!r}", None
         spent = time.monotonic() - begin
+
+        # Processor time orders the next run, because it does not depend on the
+        # load or the core count as wall time does.
         with lock:
-            durations[key] = round(spent, 1)
+            durations[key] = round(cpu if cpu is not None else spent, 1)
             results.extend((f"{model.build_kind}:{test}", passed) for test, passed in found)
             figures.extend(f"{model.build_kind}:{label} {figure}" for figure in seen)
+            if cpu is not None:
+                processor[key] = cpu
         state = "pass" if all(passed for _, passed in found) else "FAIL"
-        log(f"[{time.monotonic() - started:5.0f} s] {state} {key} ({spent:.0f} s)"
+        log(f"[{time.monotonic() - started:5.0f} s] {state} {key} ({spent:.0f} s, "
+            + (f"{cpu:.0f} s CPU)" if cpu is not None else "CPU time unknown)")
             + (f" {note}" if note else ""))
 
     def build_job(model):
@@ -509,6 +550,12 @@ def run_all(models, jobs, seed, timeout, implicit=True):
 
     TIMES.parent.mkdir(parents=True, exist_ok=True)
     TIMES.write_text(json.dumps(durations, indent=1, sort_keys=True))
+    usage = resource.getrusage(resource.RUSAGE_CHILDREN)
+    own = resource.getrusage(resource.RUSAGE_SELF)
+    tests = sum(processor.values())
+    total = usage.ru_utime + usage.ru_stime + own.ru_utime + own.ru_stime
+    log(f"processor time: {tests:.0f} s in {len(processor)} tests, {total - tests:.0f} s in "
+        f"builds and the runner, {time.monotonic() - started:.0f} s of wall time")
     return results, figures, bool(build_failed)
 
 
@@ -518,6 +565,10 @@ def main():
     parser.add_argument("--test", help="MODULE[,MODULE] or MODULE.TestName of dv/tests")
     parser.add_argument("--unit", help="run the unit testbench dv/unit/NAME instead")
     parser.add_argument("--all", action="store_true", help="both builds, top-level tests and units")
+    parser.add_argument("--skip-regress", action="store_true",
+                        help="leave out the tests of dv/tests/regress_only.txt")
+    parser.add_argument("--regress", action="store_true",
+                        help="only the tests of dv/tests/regress_only.txt, each on its build")
     parser.add_argument("--seed", type=int, default=1)
     parser.add_argument("--filelist", help="design file list in place of rtl/<build>.f")
     parser.add_argument("--jobs", "-j", type=int, default=int(os.environ.get("NDP_JOBS", 0)),
@@ -539,12 +590,21 @@ def main():
         return child(json.loads(args.child))
     if args.keep_times:
         return keep_unchanged_times(args.keep_times)
-    jobs = args.jobs or os.cpu_count() or 1
+    # the cores this process may use, which under taskset are fewer than the machine's
+    jobs = args.jobs or len(os.sched_getaffinity(0)) or 1
     for number in (signal.SIGINT, signal.SIGTERM, signal.SIGHUP):
         signal.signal(number, stop_children)
 
     models = []
-    if args.all:
+    regress = regress_only()
+    if args.regress:
+        for build_kind in ("large", "small"):
+            labels = [label for kind, label in regress if kind == build_kind]
+            if labels:
+                models.append(top_model(build_kind, ",".join(labels), None))
+        if models:
+            models[0].build_jobs = jobs
+    elif args.all:
         for build_kind in ("large", "small"):
             models.append(top_model(build_kind, None, None))
             for unit in sorted(path.name for path in UNITS.glob("*") if (path / "files.f").exists()):
@@ -555,6 +615,10 @@ def main():
         # shared jobserver it got one job most of the time while the other
         # builds, the tests and the mutants held the tokens.
         models[0].build_jobs = jobs
+        if args.skip_regress:
+            for model in models:
+                if model.name == "ndp_top":
+                    model.skipped = {label for kind, label in regress if kind == model.build_kind}
     elif args.unit:
         models.append(unit_model(args.unit, args.build, args.test))
     else:
