@@ -10,7 +10,7 @@ SHELL     := /bin/bash
 
 include tools/tools.mk
 
-.PHONY: all ci ci-targets lint test test-suite coverage elab synth pnr equivalence model mutants formal formal-report formal-proofs formal-sva gate-sim clean
+.PHONY: all ci ci-targets lint test test-suite regress coverage elab synth pnr equivalence model mutants formal formal-report formal-proofs formal-sva gate-sim clean
 
 all: ci
 
@@ -64,12 +64,18 @@ lint-%:
 # TESTS
 # One run of the suite on models with coverage counters serves both targets.
 # The run itself always succeeds, so coverage is reported even when a test
-# fails, and test then takes the run's status.
+# fails, and test then takes the run's status. The tests listed in
+# dv/tests/regress_only.txt are left to make regress.
 test: test-suite
 	@grep -q '^test: ok' $(BUILD_DIR)/ci/test
 
 test-suite:
-	+@( $(call timed,test,$(PYTHON) dv/run.py --all --coverage --timeout 1800) ) || true
+	+@( $(call timed,test,$(PYTHON) dv/run.py --all --skip-regress --coverage --timeout 1800) ) || true
+
+# REGRESSION (outside CI)
+# The tests of dv/tests/regress_only.txt on models without coverage counters.
+regress:
+	$(PYTHON) dv/run.py --regress --timeout 7200
 
 # COVERAGE
 # Line and branch figures per unit and cover-point hits of the test run.
