@@ -242,8 +242,18 @@ class Model:
         # mutant seeded with a built model) compiles only what changed.
         commands = runner._build_command
 
+        # Tests read internal signals anywhere but write only the top level's
+        # inputs. Every variable made public for writing, as the runner's
+        # --public-flat-rw does, keeps the simulator from optimizing any of them
+        # and made the model run about four times slower.
+        access = self.build_dir / "access.vlt"
+        access.write_text("`verilator_config\n"
+                          'public_flat_rd -module "*" -var "*"\n'
+                          f'public_flat_rw -module "{self.top}" -var "*"\n')
+
         def build_commands():
             generate, make = commands()
+            generate = [str(access) if word == "--public-flat-rw" else word for word in generate]
             keep = [sys.executable, str(pathlib.Path(__file__).resolve()), "--keep-times",
                     str(self.build_dir)]
             shared = "--jobserver-auth=" in os.environ.get("MAKEFLAGS", "")
