@@ -498,6 +498,7 @@ def run_all(models, jobs, seed, timeout, implicit=True):
     # the committed times of an earlier full run.
     durations = {}
     processor = {}
+    measured = set()
     for source in (SEED_TIMES, TIMES):
         try:
             durations.update(json.loads(source.read_text()) if source.exists() else {})
@@ -523,6 +524,7 @@ def run_all(models, jobs, seed, timeout, implicit=True):
         # load or the core count as wall time does.
         with lock:
             durations[key] = round(cpu if cpu is not None else spent, 1)
+            measured.add(key)
             results.extend((f"{model.build_kind}:{test}", passed) for test, passed in found)
             figures.extend(f"{model.build_kind}:{label} {figure}" for figure in seen)
             if cpu is not None:
@@ -558,8 +560,15 @@ def run_all(models, jobs, seed, timeout, implicit=True):
                          model)
     scheduler.wait()
 
+    # another run may have written the file since this one started
+    recorded = {}
+    try:
+        recorded = json.loads(TIMES.read_text()) if TIMES.exists() else {}
+    except ValueError:
+        pass
+    recorded.update((key, durations[key]) for key in measured)
     TIMES.parent.mkdir(parents=True, exist_ok=True)
-    TIMES.write_text(json.dumps(durations, indent=1, sort_keys=True))
+    TIMES.write_text(json.dumps(recorded, indent=1, sort_keys=True))
     usage = resource.getrusage(resource.RUSAGE_CHILDREN)
     own = resource.getrusage(resource.RUSAGE_SELF)
     tests = sum(processor.values())

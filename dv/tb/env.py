@@ -11,7 +11,7 @@ from pyuvm import (uvm_analysis_port, uvm_component, uvm_driver, uvm_env, uvm_se
 from model import dfa as dfa_model
 from model import frames, ndp
 from . import cycles, regs
-from .cycles import CLOCK_PS
+from .cycles import CLOCK_PS  # the period tests import from here
 from .dram import Dram, set_pauses
 from .fast_io import quicken, quicken_source
 from .rst_check import RstChecker
