@@ -244,8 +244,7 @@ class Model:
 
         # Tests read internal signals anywhere but write only the top level's
         # inputs. Every variable made public for writing, as the runner's
-        # --public-flat-rw does, keeps the simulator from optimizing any of them
-        # and made the model run about four times slower.
+        # --public-flat-rw does, keeps the simulator from optimizing any of them.
         access = self.build_dir / "access.vlt"
         access.write_text("`verilator_config\n"
                           'public_flat_rd -module "*" -var "*"\n'
