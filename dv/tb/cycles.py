@@ -27,9 +27,9 @@ def start(clock):
 def count():
     """Rising edges of the bench clock so far, read from the simulation time.
 
-    In the time step of an edge, the edge counts once the clock has risen, so a
-    task woken there by a timer before the clock sees the count of the cycle
-    before, as it did when a task counted the edges.
+    In the time step of an edge, the edge counts only once the clock has risen,
+    so a task woken there by a timer ahead of the clock still sees the cycle
+    before.
     """
     if _first_edge is None:
         return 0
