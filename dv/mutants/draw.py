@@ -38,6 +38,13 @@ RESET_CONDITION = re.compile(r"\bif\s*\(.*\brst_n\b")
 # Each draw as it was made. A rerun would append further rows, so each runs once.
 #   first:  --count 30 --seed ndp
 #   second: --count 7 --kind control --seed ndp-second --no-reset
+# Replacements for rows whose line is gone, one each in the unit and kind of
+# the row it replaces (M37 for M14, M38 for M20, M39 for M34). Files under
+# rework at the time of the draw were left out where the unit has others.
+#   --unit act --kind control --count 1 --seed ndp-act --no-reset
+#   --unit scan --kind data --count 1 --seed ndp-scan --no-reset
+#   --unit disp --kind control --count 1 --seed ndp-disp --no-reset
+#     --exclude rtl/disp/ndp_disp_pick.sv --exclude rtl/disp/ndp_disp_ooo.sv
 
 # The test run against each unit's faults: its own unit testbench where it
 # has one, else the top-level module that exercises it most.
@@ -60,9 +67,11 @@ def applicable(code):
     return None
 
 
-def candidate_lines(unit, no_reset=False):
+def candidate_lines(unit, no_reset=False, exclude=()):
     found = []
     for path in sorted((ROOT / "rtl" / unit).glob("*.sv")):
+        if path.relative_to(ROOT).as_posix() in exclude:
+            continue
         for number, text in enumerate(path.read_text().splitlines(), start=1):
             code = text.split("//")[0]
             if not code.strip() or code.strip().startswith(("module", "import", "input", "output", "parameter", "localparam", "logic", "typedef", "`")):
@@ -97,25 +106,36 @@ def main():
                         help="draw only control or only data lines")
     parser.add_argument("--no-reset", action="store_true",
                         help="leave reset conditions out of the pool")
+    parser.add_argument("--unit", action="append", choices=UNITS,
+                        help="draw only from this unit (repeatable)")
+    parser.add_argument("--exclude", action="append", default=[],
+                        help="leave this file out of the pool (repeatable)")
     args = parser.parse_args()
+    units = args.unit or UNITS
 
-    rows, notes = [], []
+    rows, notes, trailer, lines = [], [], [], []
     if TABLE.exists():
         lines = TABLE.read_text().splitlines()
-        notes = [line for line in lines if line.startswith("#")]
+        # notes above the header stay there, the others after the rows
+        header = next(index for index, line in enumerate(lines) if not line.startswith("#"))
+        notes = lines[:header]
+        trailer = [line for line in lines[header:] if line.startswith("#")]
         rows = list(csv.DictReader(line for line in lines if not line.startswith("#")))
     taken = {(row["file"], row["line"]) for row in rows}
 
+    # ids of rows that left the table stay in use
+    used = [int(found) for found in re.findall(r"^#?\s*M(\d+),", "\n".join(lines), re.M)]
+
     pools = {"control": [], "data": []}
-    for unit in UNITS:
-        for item in candidate_lines(unit, args.no_reset):
+    for unit in units:
+        for item in candidate_lines(unit, args.no_reset, args.exclude):
             if (item[0], str(item[1])) not in taken:
                 pools[item[2]].append((unit,) + item)
     wanted = {"control": args.count // 2, "data": args.count - args.count // 2}
     if args.kind != "both":
         wanted = {kind: args.count if kind == args.kind else 0 for kind in wanted}
 
-    next_id = len(rows)
+    next_id = max(used, default=-1) + 1
     for kind, pool in pools.items():
         if not wanted[kind]:
             continue
@@ -137,9 +157,10 @@ def main():
 
     with TABLE.open("w", newline="") as handle:
         handle.write("".join(note + "\n" for note in notes))
-        writer = csv.DictWriter(handle, fieldnames=FIELDS)
+        writer = csv.DictWriter(handle, fieldnames=FIELDS, lineterminator="\n")
         writer.writeheader()
         writer.writerows(rows)
+        handle.write("".join(note + "\n" for note in trailer))
     print(f"{len(rows)} mutants in {TABLE.relative_to(ROOT)}")
 
 
