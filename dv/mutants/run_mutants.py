@@ -4,6 +4,7 @@ import csv
 import os
 import pathlib
 import shutil
+import signal
 import subprocess
 import sys
 import time
@@ -17,6 +18,9 @@ MAX_WAIVED = 2
 
 # wall-clock limit of one mutant's build and test together
 TIMEOUT = 1200
+
+# wall-clock limit of a proof on a mutated copy, as for the formal target
+FORMAL_LIMIT = int(os.environ.get("FORMAL_LIMIT", 600))
 
 
 def read_table():
@@ -48,13 +52,13 @@ def ci_units():
 def model_of(test):
     """The model a test column runs on: None for the top level, else the unit name."""
     scope, _, rest = test.partition(":")
-    if scope == "eqy":
+    if scope in ("eqy", "formal"):
         return None
     if scope == "unit":
         return rest.partition(":")[0]
     if scope == "top":
         return None
-    raise ValueError(f"test column '{test}' is neither unit: nor top:")
+    raise ValueError(f"test column '{test}' is none of unit:, top:, eqy: and formal:")
 
 
 def model_folder(unit):
@@ -76,6 +80,39 @@ def test_command(test, jobs, timeout):
     return command + ["--test", selection]
 
 
+def measured(command, cwd, timeout, log_path):
+    """Runs a command; returns its exit code (None after a time-out), its output and its CPU time.
+
+    The CPU time is user plus system time of the command and of every process
+    it waited for, which for dv/run.py, sby and eqy covers the simulator's
+    generation, the compiler, the simulation and the solvers.
+    """
+    with open(log_path, "w") as handle:
+        process = subprocess.Popen(command, cwd=cwd, stdout=handle, stderr=subprocess.STDOUT,
+                                   start_new_session=True)
+    deadline = time.monotonic() + timeout
+    code = None
+    while True:
+        pid, status, usage = os.wait4(process.pid, os.WNOHANG)
+        if pid:
+            code = os.waitstatus_to_exitcode(status)
+            break
+        if time.monotonic() > deadline:
+            # dv/run.py stops its tests on SIGTERM, then the group goes
+            os.killpg(process.pid, signal.SIGTERM)
+            time.sleep(5)
+            try:
+                os.killpg(process.pid, signal.SIGKILL)
+            except ProcessLookupError:
+                pass
+            _, _, usage = os.wait4(process.pid, 0)
+            break
+        time.sleep(0.5)
+    process.returncode = 0 if code is None else code
+    output = pathlib.Path(log_path).read_text(errors="replace")
+    return code, output, usage.ru_utime + usage.ru_stime
+
+
 def copy_tree(target):
     if target.exists():
         shutil.rmtree(target)
@@ -89,11 +126,10 @@ def build_base(unit, jobs):
     base = WORK / "base"
     command = [sys.executable, "dv/run.py", "--build", "small", "--build-only",
                "--no-own-slot", "--jobs", str(jobs)] + (["--unit", unit] if unit else [])
-    result = subprocess.run(command, cwd=base, capture_output=True, text=True)
-    (base / f"build-{unit or 'top'}.log").write_text(result.stdout + result.stderr)
-    if result.returncode != 0 or "BUILD FAILED" in result.stdout:
-        return f"the unmutated {unit or 'top-level'} model does not build"
-    return None
+    code, output, cpu = measured(command, base, TIMEOUT, base / f"build-{unit or 'top'}.log")
+    if code != 0 or "BUILD FAILED" in output:
+        return f"the unmutated {unit or 'top-level'} model does not build", cpu
+    return None, cpu
 
 
 def apply(row, copy):
@@ -118,7 +154,7 @@ def run_one(row, jobs, timeout, keep=False):
     copy_tree(copy)
     problem = apply(row, copy)
     if problem:
-        return "LINE GONE", problem
+        return "LINE GONE", problem, 0.0
     folder = model_folder(model_of(row["test"]))
     shutil.copytree(WORK / "base" / "build" / folder, copy / "build" / folder, symlinks=True)
     try:
@@ -138,63 +174,115 @@ def prove_equivalent(row, timeout):
     shutil.copytree(ROOT / "dv" / "formal", work / "formal")
     problem = apply(row, work / "gate")
     if problem:
-        return "LINE GONE", problem
+        return "LINE GONE", problem, 0.0
     begin = time.monotonic()
-    try:
-        result = subprocess.run(["eqy", "-f", "-d", "eqy", "formal/" + pathlib.Path(row["test"][4:]).name],
-                                cwd=work, capture_output=True, text=True, timeout=timeout)
-        output, code = result.stdout + result.stderr, result.returncode
-    except (subprocess.TimeoutExpired, OSError) as error:
-        output, code = repr(error), None
-    (work / "eqy.log").write_text(output)
+    command = ["eqy", "-f", "-d", "eqy", "formal/" + pathlib.Path(row["test"][4:]).name]
+    code, output, cpu = measured(command, work, timeout, work / "eqy.log")
     spent = f"{time.monotonic() - begin:.0f} s"
     if code == 0 and "DONE (PASS" in output:
-        return "proved", f"equivalent by {row['test'][4:]} ({spent})"
-    return "NOT PROVED", f"the equivalence check did not pass, see {work.name}/eqy.log"
+        return "proved", f"equivalent by {row['test'][4:]} ({spent})", cpu
+    return "NOT PROVED", f"the equivalence check did not pass, see {work.name}/eqy.log", cpu
+
+
+def prove_fails(row):
+    """formal:PROOF kills the mutant when dv/formal/PROOF.sby ends with FAIL on the mutated copy.
+
+    The formal target runs the same proof on the design itself, where it must
+    pass, so a FAIL here comes from the fault. An error, an undecided proof or
+    a time-out is no kill.
+    """
+    proof = row["test"].partition(":")[2]
+    work = WORK / row["id"]
+    if work.exists():
+        shutil.rmtree(work)
+    shutil.copytree(ROOT / "rtl", work / "rtl")
+    shutil.copytree(ROOT / "dv" / "formal", work / "dv" / "formal",
+                    ignore=shutil.ignore_patterns("__pycache__"))
+    if not (work / "dv" / "formal" / f"{proof}.sby").exists():
+        return "NO RESULT", f"no proof dv/formal/{proof}.sby", 0.0
+    problem = apply(row, work)
+    if problem:
+        return "LINE GONE", problem, 0.0
+    begin = time.monotonic()
+    command = ["sby", "-f", "-d", str(work / "sby"), f"{proof}.sby"]
+    code, output, cpu = measured(command, work / "dv" / "formal", FORMAL_LIMIT, work / "sby.log")
+    spent = f"{time.monotonic() - begin:.0f} s"
+    if code is None:
+        return "TIME-OUT", f"the proof ran past {FORMAL_LIMIT} s, see {work.name}/sby.log", cpu
+    ended = [line for line in output.splitlines() if "DONE (" in line]
+    status = ended[-1].split("DONE (")[1].split(",")[0].rstrip(")") if ended else "no status"
+    if code == 2 and status == "FAIL":
+        return "killed", f"by {proof}, which fails on the copy ({spent})", cpu
+    if status == "PASS":
+        return "SURVIVED", f"{proof} passes on the copy ({spent})", cpu
+    return "NO RESULT", f"{proof} ended with {status}, see {work.name}/sby.log", cpu
 
 
 def run_test(row, copy, jobs, timeout):
     begin = time.monotonic()
-    try:
-        result = subprocess.run(test_command(row["test"], jobs, timeout), cwd=copy,
-                                capture_output=True, text=True, timeout=timeout + 600)
-        output = result.stdout + result.stderr
-        code = result.returncode
-    except subprocess.TimeoutExpired as expired:
-        output = str(expired.stdout or "") + str(expired.stderr or "")
-        code = None
-    (copy / "run.log").write_text(output)
+    code, output, cpu = measured(test_command(row["test"], jobs, timeout), copy,
+                                 timeout + 600, copy / "run.log")
     spent = f"{time.monotonic() - begin:.0f} s"
 
     # a build error or a time-out is no kill
     if code is None or "TIMED OUT" in output:
-        return "TIME-OUT", f"wall-clock limit reached after {spent}, see {copy.name}/run.log"
+        return "TIME-OUT", f"wall-clock limit reached after {spent}, see {copy.name}/run.log", cpu
     if "BUILD FAILED" in output:
-        return "BUILD ERROR", f"see {copy.name}/run.log"
+        return "BUILD ERROR", f"see {copy.name}/run.log", cpu
     lines = output.splitlines()
     summary = [line for line in lines if line.endswith(" failed") and " passed, " in line]
     if not summary:
-        return "NO RESULT", f"the test runner printed no summary, see {copy.name}/run.log"
+        return "NO RESULT", f"the test runner printed no summary, see {copy.name}/run.log", cpu
     if summary[-1].startswith("0 passed, 0 failed"):
-        return "NO RESULT", f"no test ran, see {copy.name}/run.log"
+        return "NO RESULT", f"no test ran, see {copy.name}/run.log", cpu
     if code != 0:
         failing = [line.split()[-1] for line in lines if line.startswith("FAIL")]
-        return "killed", f"by {', '.join(failing)} ({spent})"
-    return "SURVIVED", f"({spent})"
+        return "killed", f"by {', '.join(failing)} ({spent})", cpu
+    return "SURVIVED", f"({spent})", cpu
+
+
+def check(rows):
+    """Every row's old text must stand at its line; prints where moved text now stands."""
+    wrong = 0
+    for row in rows:
+        path = ROOT / row["file"]
+        if not path.exists():
+            print(f"{row['id']} {row['file']}:{row['line']} file gone")
+            wrong += 1
+            continue
+        codes = [text.split("//")[0].strip() for text in path.read_text().splitlines()]
+        line = int(row["line"])
+        if line <= len(codes) and codes[line - 1] == row["old"]:
+            continue
+        wrong += 1
+        places = [str(index + 1) for index, code in enumerate(codes) if code == row["old"]]
+        if places:
+            print(f"{row['id']} {row['file']}:{row['line']} moved, the text now stands at line "
+                  f"{', '.join(places)}")
+        else:
+            print(f"{row['id']} {row['file']}:{row['line']} text gone: '{row['old']}'")
+    print(f"{len(rows) - wrong} rows at their line, {wrong} not")
+    return 1 if wrong else 0
 
 
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--all", action="store_true", help="every row, not only the CI units")
     parser.add_argument("--rows", help="only these ids, comma separated")
+    parser.add_argument("--check", action="store_true",
+                        help="only check that every row's old text stands at its line")
     parser.add_argument("--jobs", "-j", type=int, default=int(os.environ.get("NDP_JOBS", 0)),
                         help="cores to use (default: the core count)")
     parser.add_argument("--timeout", type=int, default=TIMEOUT)
     parser.add_argument("--keep", action="store_true", help="keep each mutant's model")
+    parser.add_argument("--test", help="run the chosen rows against this test column instead, "
+                                       "to try a test before it goes into the table")
     args = parser.parse_args()
     jobs = args.jobs or os.cpu_count() or 1
 
     rows = read_table()
+    if args.check:
+        return check(rows)
     waived = [row for row in rows if row["test"].startswith("waived:")]
     if len(waived) > MAX_WAIVED:
         print(f"mutants: {len(waived)} rows waived, at most {MAX_WAIVED} are allowed")
@@ -204,73 +292,93 @@ def main():
     units = None if args.all else set(ci_units())
     chosen = [row for row in rows if units is None or row["unit"] in units]
     if args.rows:
-        wanted = set(args.rows.split(","))
+        wanted = args.rows.split(",")
+        unknown = [ident for ident in wanted if ident not in {row["id"] for row in chosen}]
+        if unknown:
+            print(f"mutants: no row {', '.join(unknown)} among the chosen units")
+            print(f"0 passed, {len(unknown)} failed")
+            return 1
         chosen = [row for row in chosen if row["id"] in wanted]
+    if args.test:
+        model_of(args.test)
+        for row in chosen:
+            row["test"] = args.test
     if not chosen:
         print("mutants: no row chosen")
         print("0 passed, 1 failed")
         return 1
 
     # A waived row is an equivalent fault; its reason stands in the test column.
+    waived = [row for row in chosen if row["test"].startswith("waived:")]
     for row in chosen:
         if row in waived:
             print(f"{row['id']} {row['unit']} {row['file']}:{row['line']} waived "
                   f"({row['test'][7:].strip()})")
     chosen = [row for row in chosen if row not in waived]
 
-    # EQUIVALENCE PROOFS
-    # A row whose test column is eqy:SCRIPT counts only when the check passes.
-    proofs = [row for row in chosen if row["test"].startswith("eqy:")]
+    outcomes, cpu = [], {}
+    known = known_survivors()
+
+    def report(row, outcome, detail, seconds):
+        cpu[row["id"]] = seconds
+        found = row.get("found", int(row["line"]))
+        moved = f" (now line {found})" if found != int(row["line"]) else ""
+        if outcome in ("SURVIVED", "NOT PROVED") and row["id"] in known:
+            detail += f" (known: {known[row['id']]})"
+        print(f"{row['id']} {row['unit']} {row['file']}:{row['line']}{moved} {outcome} {detail}, "
+              f"cpu {seconds:.0f} s", flush=True)
+        outcomes.append((row["id"], outcome in ("killed", "proved")))
+
+    # EQUIVALENCE AND FORMAL ROWS
+    # eqy:SCRIPT counts when the check passes, formal:PROOF when the proof fails.
+    proofs = [row for row in chosen if row["test"].startswith(("eqy:", "formal:"))]
     chosen = [row for row in chosen if row not in proofs]
-    outcomes = []
     for row in proofs:
-        outcome, detail = prove_equivalent(row, args.timeout)
-        print(f"{row['id']} {row['unit']} {row['file']}:{row['line']} {outcome} {detail}", flush=True)
-        outcomes.append((row["id"], outcome == "proved"))
-    if not chosen:
-        failed = [ident for ident, passed in outcomes if not passed]
-        print(f"{len(outcomes) - len(failed)} passed, {len(failed)} failed")
-        return 1 if failed else 0
+        if row["test"].startswith("eqy:"):
+            report(row, *prove_equivalent(row, args.timeout))
+        else:
+            report(row, *prove_fails(row))
 
     # UNMUTATED MODELS
-    copy_tree(WORK / "base")
-    units = sorted({model_of(row["test"]) or "" for row in chosen})
-    with concurrent.futures.ThreadPoolExecutor(max_workers=len(units)) as pool:
-        problems = [problem for problem in pool.map(
-            lambda unit: build_base(unit or None, max(2, jobs // len(units))), units) if problem]
-    if problems:
-        for problem in problems:
-            print(f"mutants: {problem}, see build/mutants/base")
-        print(f"0 passed, {len(chosen)} failed")
-        return 1
+    base_cpu = 0.0
+    if chosen:
+        copy_tree(WORK / "base")
+        models = sorted({model_of(row["test"]) or "" for row in chosen})
+        # each build takes two jobs, so two cores build one model at a time
+        builders = max(1, min(len(models), jobs // 2))
+        with concurrent.futures.ThreadPoolExecutor(max_workers=builders) as pool:
+            built = list(pool.map(lambda unit: build_base(unit or None, max(2, jobs // builders)),
+                                  models))
+        base_cpu = sum(seconds for _, seconds in built)
+        problems = [problem for problem, _ in built if problem]
+        if problems:
+            for problem in problems:
+                print(f"mutants: {problem}, see build/mutants/base")
+            print(f"0 passed, {len(chosen) + len(outcomes)} failed")
+            return 1
+        print(f"unmutated models {', '.join(model or 'top' for model in models)} built, "
+              f"cpu {base_cpu:.0f} s", flush=True)
 
     # each mutant compiles what its fault changed with two jobs, then runs one simulator
     workers = max(1, jobs // 2)
-    killed = sum(1 for _, passed in outcomes if passed)
-    failed = [ident for ident, passed in outcomes if not passed]
-    known = known_survivors()
     with concurrent.futures.ThreadPoolExecutor(max_workers=workers) as pool:
         futures = {pool.submit(run_one, row, 2, args.timeout, args.keep): row for row in chosen}
         for future in concurrent.futures.as_completed(futures):
             row = futures[future]
             try:
-                outcome, detail = future.result()
+                outcome, detail, seconds = future.result()
             except Exception as error:
-                outcome, detail = "RUNNER ERROR", repr(error)
-            found = row.get("found", int(row["line"]))
-            moved = f" (now line {found})" if found != int(row["line"]) else ""
-            if outcome == "SURVIVED" and row["id"] in known:
-                detail += f" (known: {known[row['id']]})"
-            print(f"{row['id']} {row['unit']} {row['file']}:{row['line']}{moved} {outcome} {detail}",
-                  flush=True)
-            if outcome == "killed":
-                killed += 1
-            else:
-                failed.append(row["id"])
+                outcome, detail, seconds = "RUNNER ERROR", repr(error), 0.0
+            report(row, outcome, detail, seconds)
+
+    failed = [ident for ident, passed in outcomes if not passed]
     unexpected = [ident for ident in failed if ident not in known]
+    total = base_cpu + sum(cpu.values())
+    print(f"cpu time: {total:.0f} s ({total / 60:.1f} min), of which {base_cpu:.0f} s the "
+          f"unmutated models")
     if failed:
         print(f"not killed: {', '.join(sorted(failed))}")
-    print(f"{killed} passed, {len(failed)} failed")
+    print(f"{len(outcomes) - len(failed)} passed, {len(failed)} failed")
     return 1 if unexpected else 0
 
 
