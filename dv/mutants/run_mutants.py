@@ -3,6 +3,7 @@ import concurrent.futures
 import csv
 import os
 import pathlib
+import queue
 import shutil
 import signal
 import subprocess
@@ -13,7 +14,7 @@ ROOT = pathlib.Path(__file__).resolve().parents[2]
 TABLE = ROOT / "dv" / "mutants" / "table.csv"
 CI_UNITS = ROOT / "dv" / "mutants" / "ci_units.txt"
 KNOWN_SURVIVORS = ROOT / "dv" / "mutants" / "known_survivors.txt"
-WORK = ROOT / "build" / "mutants"
+WORK = pathlib.Path(os.environ.get("MUTANTS_WORK", ROOT / "build" / "mutants"))
 MAX_WAIVED = 2
 
 # wall-clock limit of one mutant's build and test together
@@ -113,20 +114,39 @@ def measured(command, cwd, timeout, log_path):
     return code, output, usage.ru_utime + usage.ru_stime
 
 
-def copy_tree(target):
-    if target.exists():
-        shutil.rmtree(target)
-    target.mkdir(parents=True)
+def refresh(target):
+    """A clean copy of rtl/ and dv/ in target; its build folders stay for the next build."""
+    target.mkdir(parents=True, exist_ok=True)
     for folder in ("rtl", "dv"):
+        if (target / folder).exists():
+            shutil.rmtree(target / folder)
         shutil.copytree(ROOT / folder, target / folder, ignore=shutil.ignore_patterns("__pycache__"))
 
 
-def build_base(unit, jobs):
-    """The unmutated model of a copy, built once; every mutant of it starts from its objects."""
-    base = WORK / "base"
+class Lane:
+    """A copy of the sources with a build folder per model, used by one mutant at a time.
+
+    The mutants of a lane run at one path, one after another, so each build
+    compiles only the code that its fault and the previous row's fault
+    changed. Generated code holds source paths, and a copy at a new path
+    recompiles about twice as much.
+    """
+
+    def __init__(self, path):
+        self.path = path
+        self.dirty = set()
+
+    def restore(self):
+        for name in self.dirty:
+            shutil.copy2(ROOT / name, self.path / name)
+        self.dirty.clear()
+
+
+def build_base(unit, jobs, lane):
+    """The unmutated model, built in the first lane; an earlier run's build there is reused."""
     command = [sys.executable, "dv/run.py", "--build", "small", "--build-only",
                "--no-own-slot", "--jobs", str(jobs)] + (["--unit", unit] if unit else [])
-    code, output, cpu = measured(command, base, TIMEOUT, base / f"build-{unit or 'top'}.log")
+    code, output, cpu = measured(command, lane.path, TIMEOUT, WORK / "logs" / f"base-{unit or 'top'}.log")
     if code != 0 or "BUILD FAILED" in output:
         return f"the unmutated {unit or 'top-level'} model does not build", cpu
     return None, cpu
@@ -149,19 +169,17 @@ def apply(row, copy):
     return None
 
 
-def run_one(row, jobs, timeout, keep=False):
-    copy = WORK / row["id"]
-    copy_tree(copy)
-    problem = apply(row, copy)
-    if problem:
-        return "LINE GONE", problem, 0.0
-    folder = model_folder(model_of(row["test"]))
-    shutil.copytree(WORK / "base" / "build" / folder, copy / "build" / folder, symlinks=True)
+def run_one(row, jobs, timeout, lanes):
+    lane = lanes.get()
     try:
-        return run_test(row, copy, jobs, timeout)
+        lane.restore()
+        problem = apply(row, lane.path)
+        if problem:
+            return "LINE GONE", problem, 0.0
+        lane.dirty.add(row["file"])
+        return run_test(row, lane.path, jobs, timeout)
     finally:
-        if not keep:
-            shutil.rmtree(copy / "build" / folder, ignore_errors=True)
+        lanes.put(lane)
 
 
 def prove_equivalent(row, timeout):
@@ -220,21 +238,23 @@ def prove_fails(row):
 
 def run_test(row, copy, jobs, timeout):
     begin = time.monotonic()
+    log = WORK / "logs" / f"{row['id']}.log"
     code, output, cpu = measured(test_command(row["test"], jobs, timeout), copy,
-                                 timeout + 600, copy / "run.log")
+                                 timeout + 600, log)
     spent = f"{time.monotonic() - begin:.0f} s"
+    see = f"see logs/{log.name}"
 
     # a build error or a time-out is no kill
     if code is None or "TIMED OUT" in output:
-        return "TIME-OUT", f"wall-clock limit reached after {spent}, see {copy.name}/run.log", cpu
+        return "TIME-OUT", f"wall-clock limit reached after {spent}, {see}", cpu
     if "BUILD FAILED" in output:
-        return "BUILD ERROR", f"see {copy.name}/run.log", cpu
+        return "BUILD ERROR", see, cpu
     lines = output.splitlines()
     summary = [line for line in lines if line.endswith(" failed") and " passed, " in line]
     if not summary:
-        return "NO RESULT", f"the test runner printed no summary, see {copy.name}/run.log", cpu
+        return "NO RESULT", f"the test runner printed no summary, {see}", cpu
     if summary[-1].startswith("0 passed, 0 failed"):
-        return "NO RESULT", f"no test ran, see {copy.name}/run.log", cpu
+        return "NO RESULT", f"no test ran, {see}", cpu
     if code != 0:
         failing = [line.split()[-1] for line in lines if line.startswith("FAIL")]
         return "killed", f"by {', '.join(failing)} ({spent})", cpu
@@ -274,7 +294,6 @@ def main():
     parser.add_argument("--jobs", "-j", type=int, default=int(os.environ.get("NDP_JOBS", 0)),
                         help="cores to use (default: the core count)")
     parser.add_argument("--timeout", type=int, default=TIMEOUT)
-    parser.add_argument("--keep", action="store_true", help="keep each mutant's model")
     parser.add_argument("--test", help="run the chosen rows against this test column instead, "
                                        "to try a test before it goes into the table")
     args = parser.parse_args()
@@ -340,29 +359,42 @@ def main():
             report(row, *prove_fails(row))
 
     # UNMUTATED MODELS
+    # one lane a worker; each mutant compiles with two jobs, then runs one simulator
+    workers = max(1, min(len(chosen), jobs // 2))
+    lanes = [Lane(WORK / f"lane{index}") for index in range(workers)]
     base_cpu = 0.0
     if chosen:
-        copy_tree(WORK / "base")
+        (WORK / "logs").mkdir(parents=True, exist_ok=True)
+        for lane in lanes:
+            refresh(lane.path)
         models = sorted({model_of(row["test"]) or "" for row in chosen})
         # each build takes two jobs, so two cores build one model at a time
         builders = max(1, min(len(models), jobs // 2))
         with concurrent.futures.ThreadPoolExecutor(max_workers=builders) as pool:
-            built = list(pool.map(lambda unit: build_base(unit or None, max(2, jobs // builders)),
-                                  models))
+            built = list(pool.map(
+                lambda unit: build_base(unit or None, max(2, jobs // builders), lanes[0]), models))
         base_cpu = sum(seconds for _, seconds in built)
         problems = [problem for problem, _ in built if problem]
         if problems:
             for problem in problems:
-                print(f"mutants: {problem}, see build/mutants/base")
+                print(f"mutants: {problem}, see {WORK.name}/logs")
             print(f"0 passed, {len(chosen) + len(outcomes)} failed")
             return 1
+        for lane in lanes[1:]:
+            for model in models:
+                folder = pathlib.Path("build") / model_folder(model or None)
+                if not (lane.path / folder).exists():
+                    shutil.copytree(lanes[0].path / folder, lane.path / folder, symlinks=True)
         print(f"unmutated models {', '.join(model or 'top' for model in models)} built, "
               f"cpu {base_cpu:.0f} s", flush=True)
 
-    # each mutant compiles what its fault changed with two jobs, then runs one simulator
-    workers = max(1, jobs // 2)
+    # rows of one file run one after another, so a lane recompiles the same code
+    chosen.sort(key=lambda row: (model_of(row["test"]) or "", row["file"], int(row["line"])))
+    free = queue.Queue()
+    for lane in lanes:
+        free.put(lane)
     with concurrent.futures.ThreadPoolExecutor(max_workers=workers) as pool:
-        futures = {pool.submit(run_one, row, 2, args.timeout, args.keep): row for row in chosen}
+        futures = {pool.submit(run_one, row, 2, args.timeout, free): row for row in chosen}
         for future in concurrent.futures.as_completed(futures):
             row = futures[future]
             try:
