@@ -23,6 +23,21 @@ three flows (two in bucket 0, one in bucket 1), two MSHRs and one write-back
 slot. Every copy of a flow's record carries one bit that is set while the
 copy holds the newest TCP write, so a stale read or install is caught.
 
+A miss whose flow's record waits in the write-back buffer takes the record
+from there when it opens its MSHR (a merge). It reads nothing from DRAM,
+installs the flow at its old way with the buffered state and marks the entry
+dirty, while the buffered write still goes out.
+
+A sweep visit takes the bucket's MSHR as a miss does and reads the bucket
+once no write-back of that bucket is queued or in flight. It then judges the
+ways one after another. Time is left out, so any way that is not free may be
+retired or skipped, except that a pinned way and a way that was cached at the
+read and has been evicted since are always skipped. Retiring a way
+invalidates its cache entry without write-back and sends a free tag through a
+write-back slot, waiting for a slot if none is free. The MSHR is freed after
+the last way, before the B responses, and the next read of the bucket waits
+for those tag writes.
+
 The model checks that:
 
 - two cache entries never hold one flow or one way,
@@ -30,20 +45,19 @@ The model checks that:
 - a cached flow is live at its way and holds its newest data,
 - a record read from DRAM or taken from the write-back buffer is current,
 - at most one MSHR works on a bucket,
+- no bucket read is issued while a retire write of that bucket is in flight,
+  and a retire write never frees the way of a live flow,
 - from every state all MSHRs and write-back slots can drain (liveness).
 
-The RTL differs from the model in two places that keep the same ordering.
-A sweep visit judges every way of its bucket, one after another, where the
-model retires at most one. Its tag write goes through a write-back slot and
-the MSHR is freed before the B, where the model holds the MSHR until the B.
-In both cases the next read of the bucket waits for that write. These
-changes have not been run through the model.
+The constant ``MERGE`` set to false gives the behaviour before the merge,
+where a miss reads its bucket and takes the buffered copy at the response.
 
 Left out: the lookup pipeline and parked packets (next model), the hash,
 IPv6 key_rest mismatches, time and LRU (every choice among eligible
 victims and ways is explored instead), the two-beat split of bursts, table
-clear, reset, and the limit of two SYN-only ways a bucket, which needs three
-ways.
+clear, reset, table errors, the sweep's interval and its wait for
+``CTRL.enable``, and the limit of two SYN-only ways a bucket, which needs
+three ways.
 
 Pipeline model
 --------------
@@ -72,10 +86,16 @@ The model checks that:
 - from every state every packet can leave (liveness).
 
 Left out: DRAM and the write-back buffer (a fill and a write-back are one
-step), new flows and table full, the scan context, and TCP content.
+step), and so the merge, whose parked packets of other flows are resolved
+afterwards from a new bucket read, the aging sweep, whose misses park behind
+its MSHR, new flows and table full, the scan context, and TCP content.
 
 Results
 -------
+
+The figures below are from one run of ``make model`` on an 8-core machine
+shared with other jobs. The time is the checker's own wall time, without
+the rumur and C compile.
 
 .. list-table::
    :header-rows: 1
@@ -83,32 +103,48 @@ Results
    * - run
      - configuration
      - states
+     - time
      - result
    * - protocol
-     - default (sweep on)
-     - 590,641
+     - default (sweep and merge on)
+     - 917,724
+     - 104 s
      - pass
    * - protocol_wb2
-     - two write-back slots
-     - 1,711,280
+     - two write-back slots, one MSHR
+     - 1,311,803
+     - 142 s
      - pass
    * - protocol_ways2
-     - two DRAM ways a bucket, sweep off
-     - 1,547,885
+     - two DRAM ways a bucket, sweep off, one MSHR
+     - 2,356,413
+     - 249 s
+     - pass
+   * - protocol_sweep2
+     - two DRAM ways, sweep on, one bucket of three flows, one MSHR
+     - 390,344
+     - 32 s
      - pass
    * - pipeline_holds
      - holds and re-entries, no reset commands
      - 517,667
+     - 69 s
      - pass
    * - pipeline_resets
      - reset commands, no holds, no liveness
      - 2,826,627
+     - 165 s
      - pass
 
-Two DRAM ways with the sweep on, and the pipeline with holds and resets
-together, ran past five minutes and are left out. The liveness proof of the
-resets run also takes far longer than its state search, so that run checks
-safety only.
+With the merge and the sweep's visits the protocol model grew, and three
+runs ran past five minutes at the default size of two MSHRs: two write-back
+slots, two DRAM ways with the sweep off, and two DRAM ways with the sweep
+on. Each now runs with one MSHR, and the last also with one bucket. With one
+MSHR no miss or visit of another bucket runs while a bucket read or install
+is in flight, so the race of counterexample P1 arises only in the default run,
+which has one DRAM way. The pipeline with holds and resets together also ran
+past five minutes and is left out. The liveness proof of the resets run
+takes far longer than its state search, so that run checks safety only.
 
 Findings
 --------

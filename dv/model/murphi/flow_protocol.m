@@ -1,5 +1,5 @@
--- Flow cache protocol: context cache, MSHRs, write-back buffer, aging sweep
--- and DRAM, with AXI reads and writes unordered against each other.
+-- Flow cache protocol: context cache, MSHRs, write-back buffer and its merge,
+-- aging sweep and DRAM, with AXI reads and writes unordered against each other.
 --
 -- Left out: the lookup pipeline and parked packets (flow_pipeline.m), the
 -- hash (flows map to buckets by a fixed table), IPv6 key_rest mismatches,
@@ -18,6 +18,7 @@ const
   WB_SAME_WAY_WAIT: true; -- false reproduces counterexample P2 (WB_SLOTS >= 2)
   SKIP_CACHED_SYN_ONLY: true; -- false reproduces counterexample P0
   SWEEP: true;
+  MERGE: true;        -- false: a miss reads its bucket and takes the buffered copy at the response
 
 type
   bucket_t: 0..BUCKETS-1;
@@ -49,7 +50,7 @@ type
     pinned: boolean;
   end;
 
-  mshr_e: enum { M_IDLE, M_WAIT_WR, M_RD_BKT, M_RD_REC, M_INSTALL, M_SWEEP_WR };
+  mshr_e: enum { M_IDLE, M_WAIT_WR, M_RD_BKT, M_RD_REC, M_INSTALL };
   rd_e: enum { RD_NONE, RD_BKT_REQ, RD_BKT_RSP, RD_REC_REQ, RD_REC_RSP };
 
   mshr_rec_t: record
@@ -62,19 +63,23 @@ type
     fresh: boolean;
     new_flow: boolean;
     stale: boolean;                       -- a way of the bucket was written back during the read
+    merge: boolean;                       -- record taken from the write-back buffer
+    merge_st: state_e;
     rd: rd_e;
     rd_way: dway_t;
     rsp_tags: array [dway_t] of tag_t;    -- bucket read data
     rsp_rec: rec_t;                       -- record read data
-    wr_pending: boolean;                  -- sweep tag write before B
-    wr_applied: boolean;
+    cursor: dway_t;                       -- sweep: way being judged
+    was_cached: array [dway_t] of boolean; -- sweep: way cached at the bucket read
   end;
 
   wr_e: enum { W_PENDING, W_APPLIED, W_DONE };
 
   wb_rec_t: record
     valid: boolean;
-    flow: flow_t;
+    retire: boolean;  -- sweep tag write of a free tag, no record
+    bkt: bucket_t;
+    flow: flow_t;     -- undefined for a retire write
     way: dway_t;
     st: state_e;
     fresh: boolean;
@@ -117,7 +122,7 @@ end;
 function wb_holds(b: bucket_t; w: dway_t): boolean;
 begin
   for s: slot_t do
-    if wb[s].valid & bucket_of(wb[s].flow) = b & wb[s].way = w then return true; endif;
+    if wb[s].valid & wb[s].bkt = b & wb[s].way = w then return true; endif;
   endfor;
   return false;
 end;
@@ -133,7 +138,35 @@ end;
 function tag_write_in_flight(b: bucket_t): boolean;
 begin
   for s: slot_t do
-    if wb[s].valid & bucket_of(wb[s].flow) = b & wb[s].tag_wr != W_DONE then return true; endif;
+    if wb[s].valid & wb[s].bkt = b & wb[s].tag_wr != W_DONE then return true; endif;
+  endfor;
+  return false;
+end;
+
+function bucket_in_wb(b: bucket_t): boolean;
+begin
+  for s: slot_t do
+    if wb[s].valid & wb[s].bkt = b then return true; endif;
+  endfor;
+  return false;
+end;
+
+function wb_slot_of(f: flow_t): slot_t;
+begin
+  for s: slot_t do
+    if wb[s].valid & !wb[s].retire then
+      if wb[s].flow = f then return s; endif;
+    endif;
+  endfor;
+  return 0;
+end;
+
+function wb_has_flow(f: flow_t): boolean;
+begin
+  for s: slot_t do
+    if wb[s].valid & !wb[s].retire then
+      if wb[s].flow = f then return true; endif;
+    endif;
   endfor;
   return false;
 end;
@@ -142,7 +175,9 @@ end;
 procedure stale_copies(f: flow_t);
 begin
   for s: slot_t do
-    if wb[s].valid & wb[s].flow = f then wb[s].fresh := false; endif;
+    if wb[s].valid & !wb[s].retire then
+      if wb[s].flow = f then wb[s].fresh := false; endif;
+    endif;
   endfor;
   for b: bucket_t do
     for w: dway_t do
@@ -172,7 +207,8 @@ var b: bucket_t;
 begin
   b := mshr[m].bkt;
   for s: slot_t do
-    if wb[s].valid & bucket_of(wb[s].flow) = b then
+    if wb[s].valid & wb[s].bkt = b then
+      assert !wb[s].retire "bucket read while a retire write is in flight";
       mshr[m].rsp_tags[wb[s].way].st := wb[s].st;
       mshr[m].rsp_tags[wb[s].way].flow := wb[s].flow;
     endif;
@@ -214,12 +250,26 @@ ruleset f: flow_t; syn: boolean; m: mshr_t do
   rule "miss"
     mshr[m].st = M_IDLE & !cached(f) & !bucket_busy(bucket_of(f))
   ==>
-    mshr[m].st := M_WAIT_WR;
+    var s: slot_t;
+  begin
     mshr[m].sweep := false;
     mshr[m].bkt := bucket_of(f);
     mshr[m].flow := f;
     mshr[m].syn := syn;
     mshr[m].stale := false;
+    mshr[m].merge := false;
+    if MERGE & wb_has_flow(f) then
+      -- merge: the buffered copy is installed at its way, no DRAM read
+      s := wb_slot_of(f);
+      mshr[m].merge := true;
+      mshr[m].merge_st := wb[s].st;
+      mshr[m].way := wb[s].way;
+      mshr[m].fresh := wb[s].fresh;
+      mshr[m].new_flow := false;
+      mshr[m].st := M_INSTALL;
+    else
+      mshr[m].st := M_WAIT_WR;
+    endif;
   endrule;
 endruleset;
 
@@ -229,6 +279,7 @@ ruleset b: bucket_t; m: mshr_t do
   ==>
     mshr[m].st := M_WAIT_WR;
     mshr[m].sweep := true;
+    mshr[m].merge := false;
     mshr[m].bkt := b;
     mshr[m].stale := false;
   endrule;
@@ -237,7 +288,8 @@ endruleset;
 -- BUCKET READ
 ruleset m: mshr_t do
   rule "bucket read issue"
-    mshr[m].st = M_WAIT_WR & !tag_write_in_flight(mshr[m].bkt)
+    mshr[m].st = M_WAIT_WR & !tag_write_in_flight(mshr[m].bkt) &
+    (!mshr[m].sweep | !bucket_in_wb(mshr[m].bkt))
   ==>
     mshr[m].st := M_RD_BKT;
     mshr[m].rd := RD_BKT_REQ;
@@ -276,8 +328,11 @@ ruleset m: mshr_t do
       overlay(m);
 
       if mshr[m].sweep then
-        undefine mshr[m].rsp_tags;
-        mshr[m].st := M_INSTALL;    -- the sweep decides in "sweep retire"
+        for w: dway_t do
+          mshr[m].was_cached[w] := cache_holds(b, w);
+        endfor;
+        mshr[m].cursor := 0;
+        mshr[m].st := M_INSTALL;    -- the sweep judges each way in "sweep retire"
       else
         found := false;
         for w: dway_t do
@@ -295,8 +350,9 @@ ruleset m: mshr_t do
           mshr[m].new_flow := false;
           if wb_holds(b, fw) then
             -- take the newest copy from the write-back buffer
+            assert !MERGE "flow entered the write-back buffer during its miss";
             for s: slot_t do
-              if wb[s].valid & bucket_of(wb[s].flow) = b & wb[s].way = fw then
+              if wb[s].valid & wb[s].bkt = b & wb[s].way = fw then
                 mshr[m].fresh := wb[s].fresh;
               endif;
             endfor;
@@ -397,6 +453,8 @@ ruleset m: mshr_t; e: cway_t; s: slot_t do
     assert !cached(mshr[m].flow) "flow installed twice";
     if cache[e].valid & cache[e].dirty then
       wb[s].valid := true;
+      wb[s].retire := false;
+      wb[s].bkt := bucket_of(cache[e].flow);
       wb[s].flow := cache[e].flow;
       wb[s].way := cache[e].way;
       wb[s].st := cache[e].st;
@@ -418,6 +476,9 @@ ruleset m: mshr_t; e: cway_t; s: slot_t do
     if mshr[m].new_flow then
       cache[e].dirty := true;
       cache[e].st := mshr[m].syn ? SYN_ONLY : EST;
+    elsif mshr[m].merge then
+      cache[e].dirty := true;
+      cache[e].st := mshr[m].merge_st;
     else
       cache[e].dirty := false;
       cache[e].st := EST;
@@ -428,59 +489,73 @@ ruleset m: mshr_t; e: cway_t; s: slot_t do
 endruleset;
 
 -- AGING SWEEP
--- Retire one DRAM-only way of the bucket, or an unpinned cached way, or none.
-ruleset m: mshr_t; w: dway_t do
+-- The visit judges its ways in order. A way is retired or skipped freely
+-- (time is left out); a retire needs a free write-back slot for its tag
+-- write, and the MSHR is freed after the last way, before the B responses.
+procedure sweep_next(m: mshr_t);
+begin
+  if mshr[m].cursor = DWAYS-1 then
+    clear_mshr(m);
+  else
+    mshr[m].cursor := mshr[m].cursor + 1;
+  endif;
+end;
+
+function sweep_may_retire(m: mshr_t): boolean;
+var b: bucket_t;
+var w: dway_t;
+begin
+  b := mshr[m].bkt;
+  w := mshr[m].cursor;
+  if mshr[m].rsp_tags[w].st = FREE then return false; endif;
+  -- evicted since the read: its read tag is out of date
+  if mshr[m].was_cached[w] & !cache_holds(b, w) then return false; endif;
+  for e: cway_t do
+    if cache[e].valid & bucket_of(cache[e].flow) = b & cache[e].way = w & cache[e].pinned then
+      return false;
+    endif;
+  endfor;
+  return true;
+end;
+
+ruleset m: mshr_t; s: slot_t do
   rule "sweep retire"
-    mshr[m].st = M_INSTALL & mshr[m].sweep & !wb_holds(mshr[m].bkt, w)
+    mshr[m].st = M_INSTALL & mshr[m].sweep & sweep_may_retire(m) & !wb[s].valid
   ==>
     var b: bucket_t;
-    var ok: boolean;
+    var w: dway_t;
   begin
     b := mshr[m].bkt;
-    ok := true;
+    w := mshr[m].cursor;
+    assert !wb_holds(b, w) "sweep retires a way in the write-back buffer";
     for e: cway_t do
       if cache[e].valid & bucket_of(cache[e].flow) = b & cache[e].way = w then
-        if cache[e].pinned then
-          ok := false;
-        else
-          clear_entry(e);
-        endif;
+        clear_entry(e);
       endif;
     endfor;
-    if ok then
-      for g: flow_t do
-        if live[g] & bucket_of(g) = b & live_way[g] = w then
-          live[g] := false;
-          undefine live_way[g];
-        endif;
-      endfor;
-      mshr[m].wr_pending := true;
-      mshr[m].wr_applied := false;
-      mshr[m].way := w;
-      mshr[m].st := M_SWEEP_WR;
-    endif;
+    for g: flow_t do
+      if live[g] & bucket_of(g) = b & live_way[g] = w then
+        live[g] := false;
+        undefine live_way[g];
+      endif;
+    endfor;
+    undefine wb[s];
+    wb[s].valid := true;
+    wb[s].retire := true;
+    wb[s].bkt := b;
+    wb[s].way := w;
+    wb[s].st := FREE;
+    wb[s].rec_wr := W_DONE;
+    wb[s].tag_wr := W_PENDING;
+    sweep_next(m);
   endrule;
 endruleset;
 
 ruleset m: mshr_t do
-  rule "sweep done"
+  rule "sweep skip"
     mshr[m].st = M_INSTALL & mshr[m].sweep
   ==>
-    clear_mshr(m);
-  endrule;
-
-  rule "sweep write applied"
-    mshr[m].st = M_SWEEP_WR & !mshr[m].wr_applied
-  ==>
-    dram_tag[mshr[m].bkt][mshr[m].way].st := FREE;
-    undefine dram_tag[mshr[m].bkt][mshr[m].way].flow;
-    mshr[m].wr_applied := true;
-  endrule;
-
-  rule "sweep write B"
-    mshr[m].st = M_SWEEP_WR & mshr[m].wr_applied
-  ==>
-    clear_mshr(m);
+    sweep_next(m);
   endrule;
 endruleset;
 
@@ -489,16 +564,20 @@ ruleset s: slot_t do
   rule "record write applied"
     wb[s].valid & wb[s].rec_wr = W_PENDING
   ==>
-    dram_rec[bucket_of(wb[s].flow)][wb[s].way].flow := wb[s].flow;
-    dram_rec[bucket_of(wb[s].flow)][wb[s].way].fresh := wb[s].fresh;
+    dram_rec[wb[s].bkt][wb[s].way].flow := wb[s].flow;
+    dram_rec[wb[s].bkt][wb[s].way].fresh := wb[s].fresh;
     wb[s].rec_wr := W_APPLIED;
   endrule;
 
   rule "tag write applied"
     wb[s].valid & wb[s].tag_wr = W_PENDING
   ==>
-    dram_tag[bucket_of(wb[s].flow)][wb[s].way].st := wb[s].st;
-    dram_tag[bucket_of(wb[s].flow)][wb[s].way].flow := wb[s].flow;
+    dram_tag[wb[s].bkt][wb[s].way].st := wb[s].st;
+    if wb[s].retire then
+      undefine dram_tag[wb[s].bkt][wb[s].way].flow;
+    else
+      dram_tag[wb[s].bkt][wb[s].way].flow := wb[s].flow;
+    endif;
     wb[s].tag_wr := W_APPLIED;
   endrule;
 
@@ -560,6 +639,12 @@ invariant "cached flow is live at its way with its newest data"
 invariant "one MSHR per bucket"
   forall m1: mshr_t do forall m2: mshr_t do
     (m1 != m2 & mshr[m1].st != M_IDLE & mshr[m2].st != M_IDLE) -> mshr[m1].bkt != mshr[m2].bkt
+  endforall endforall;
+
+invariant "a retire write frees no live way"
+  forall s: slot_t do forall g: flow_t do
+    (wb[s].valid & wb[s].retire & wb[s].tag_wr = W_PENDING & live[g] & bucket_of(g) = wb[s].bkt)
+      -> live_way[g] != wb[s].way
   endforall endforall;
 
 -- every MSHR and write-back slot drains
