@@ -69,8 +69,19 @@ Verification gaps
   its command, offer no held segments and model the engines.
 * The equivalence of mutant M31 holds only while the frame report and the
   metadata write are read in cycles with their strobe, which ndp_parse and
-  the metadata RAM do today. Mutants M23 and M28 are the two waivers: each
-  extra loop turn drives an index that the array does not have.
+  the metadata RAM do today. Mutants M23 and M37 are the two waivers. M23's
+  extra loop turn drives an index that the array does not have. M37 holds
+  only while at most three frames between the pick and the commit of
+  ndp_act hold header jobs, fewer than the four that ndp_act_hdr takes, so a
+  change of that pipeline or of ``HDR_DEPTH`` must recheck it.
+* Mutant M28 survives every test tried. Its extra loop turn writes lane 0 of
+  a class-map word with bits past the end of the write data, which the
+  language reads as X, but Verilator keeps the lane's class, so
+  ``test_scan_classes.class_map_first_lanes`` passes on the copy. It is
+  listed as a known survivor, not waived.
+* Mutant M40 (a dequeue that leaves its lane out of service) survives
+  ``formal_disp_owner``, which passes on the copy at its depth. It is listed
+  as a known survivor until the proof catches it.
 * No register shows the pin counts. ``test_traffic.IdlePinsTest`` sees them
   only through the aging sweep, which skips a pinned way, so it covers the
   cache entries of flows left in the table after traffic, not entries freed
@@ -104,11 +115,14 @@ Verification gaps
   ``test_targets.CachedLatencyTest`` measures.
 * The aging sweep's MSHR allocation has no mutant row. Rows whose old text
   appears on several nearby lines can drift onto the wrong line when rows are
-  moved, as M25 once did.
+  moved, as M25 once did. ``run_mutants.py --check`` finds every row that is
+  not at its line, but ``make mutants`` does not run it.
 * ``ndp_tcp_rules`` keeps a local loop that may be a one-hot-to-index copy.
-* The Murphi models were not run again after the aging sweep and the
-  write-back merge were built. ``doc/model.rst`` says where the sweep of the
-  RTL differs from the model.
+* The protocol model follows the sweep's visit and the write-back merge only
+  at reduced sizes. Two DRAM ways with the sweep on run with one bucket and
+  one MSHR, and the runs with two write-back slots or two DRAM ways run with
+  one MSHR, because each ran past five minutes at the default size. The
+  pipeline model leaves out the merge and the sweep.
 
 CI time
 -------

@@ -841,6 +841,10 @@ Unit tests
        taken during the pause is decided with the new generation and start
        state) and ``pause_length`` (every engine busy, 4,096 rows, the pause
        and the engines' share of it)
+   * - ``dv/unit/scan`` (``test_scan_classes``)
+     - the first byte of each class-map word (0x00, 0x40, 0x80 and 0xC0)
+       keeps its own class, so only the NUL completes rule 5 (written for
+       M28, which it does not kill)
    * - ``dv/unit/layout``
      - the bucket tag and flow record packed and unpacked at every field's
        limits (B3)
@@ -1142,14 +1146,44 @@ catching test on the small build, so the design itself never carries them.
 The first draw took 30 lines across the units, half in control logic. Seven
 of its fifteen control rows invert a reset condition, which every test
 kills, so a second draw added seven control rows (M30 to M36) from a pool
-without reset conditions.
+without reset conditions. Rows M14, M20 and M34 left the table when their
+lines were rewritten, and M37 to M39 were drawn in their place, each in the
+unit and kind of the row it replaces. The draws are listed in ``draw.py``.
+M40 was chosen by hand for the dispatcher's ownership proof.
 
 The runner finds each row's line by its old text, nearest the line number
-of the draw, and fails the row when the text is gone. A row is killed only
-when its test fails, which includes the testbench's cycle watchdog. A build
-error, a wall-clock time-out or a run with no result is reported as such
-and fails the target. At most two rows may be waived, each with its reason
-in the test column. A row that survives every test tried and is not waived
-is listed with its reason in ``dv/mutants/known_survivors.txt`` and in the
-known issues; it then does not fail the target. Every unit listed in ``dv/mutants/ci_units.txt`` has its
+of the draw, and fails the row when the text is gone.
+``run_mutants.py --check`` fails when any row's old text is not at its line
+and names the line where the text now stands, so the table can be brought
+up to date after an RTL change and before a run. ``make mutants`` does not
+run this check.
+
+A row is killed only when its test fails, which includes the testbench's
+cycle watchdog. A row whose test column is ``formal:PROOF`` runs
+``dv/formal/PROOF.sby`` on the mutated copy under ``FORMAL_LIMIT`` and is
+killed only when the proof ends with FAIL. A row whose test column is
+``eqy:SCRIPT`` passes only when eqy proves the copy equal to the design. A
+build error, a wall-clock time-out, a proof error or an undecided proof, or
+a run with no result is reported as such and fails the target. At most two
+rows may be waived, each with its reason in the test column. A row that
+survives every test tried and is not waived is listed with its reason in
+``dv/mutants/known_survivors.txt`` and in the known issues; it then does not
+fail the target. Every unit listed in ``dv/mutants/ci_units.txt`` has its
 rows run by ``make ci``.
+
+The mutants run in lanes, one for each worker (two cores). A lane holds one
+copy of the sources and, for each model, a build folder and a saved copy of
+its unmutated build. Every row of the lane builds at the same path and
+starts from the saved unmutated build, so it recompiles only the generated
+code that its own fault changed. The generated code holds source paths, so
+a copy at a new path recompiles about twice as much. The unmutated models
+are built in each lane and kept for the next run, which then rebuilds only
+what the RTL changed. Each row prints the user and system time of its build
+and test, and the run prints the total.
+
+At two jobs the whole table took 18.6 CPU minutes (user and system time,
+``make mutants`` with every unit), of which 4.0 for the three unmutated
+models and 1.5 for the eqy and formal rows. Before the lanes, with a fresh
+copy for each row and whole test modules for the new rows, it took 28.1.
+M16 and M24 change the structure of ndp_pbuf and rebuild most of the model
+(about two minutes each).

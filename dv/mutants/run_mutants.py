@@ -126,8 +126,8 @@ def refresh(target):
 class Lane:
     """A copy of the sources with a build folder per model, used by one mutant at a time.
 
-    The mutants of a lane run at one path, one after another, so each build
-    compiles only the code that its fault and the previous row's fault
+    Every mutant of a lane builds at the same path, starting from the lane's
+    unmutated build, so it compiles only the code that its own fault
     changed. Generated code holds source paths, and a copy at a new path
     recompiles about twice as much.
     """
@@ -141,14 +141,32 @@ class Lane:
             shutil.copy2(ROOT / name, self.path / name)
         self.dirty.clear()
 
+    def keep(self, folder):
+        saved = self.path / "unmutated" / folder.name
+        if saved.exists():
+            shutil.rmtree(saved)
+        shutil.copytree(self.path / folder, saved, symlinks=True)
+
+    def reset(self, folder):
+        saved = self.path / "unmutated" / folder.name
+        if not saved.exists():
+            return
+        if (self.path / folder).exists():
+            shutil.rmtree(self.path / folder)
+        shutil.copytree(saved, self.path / folder, symlinks=True)
+
 
 def build_base(unit, jobs, lane):
-    """The unmutated model, built in the first lane; an earlier run's build there is reused."""
+    """The unmutated model at the lane's path, from the lane's last unmutated build if it has one."""
+    folder = pathlib.Path("build") / model_folder(unit)
+    lane.reset(folder)
     command = [sys.executable, "dv/run.py", "--build", "small", "--build-only",
                "--no-own-slot", "--jobs", str(jobs)] + (["--unit", unit] if unit else [])
-    code, output, cpu = measured(command, lane.path, TIMEOUT, WORK / "logs" / f"base-{unit or 'top'}.log")
+    log = WORK / "logs" / f"base-{unit or 'top'}-{lane.path.name}.log"
+    code, output, cpu = measured(command, lane.path, TIMEOUT, log)
     if code != 0 or "BUILD FAILED" in output:
         return f"the unmutated {unit or 'top-level'} model does not build", cpu
+    lane.keep(folder)
     return None, cpu
 
 
@@ -177,6 +195,7 @@ def run_one(row, jobs, timeout, lanes):
         if problem:
             return "LINE GONE", problem, 0.0
         lane.dirty.add(row["file"])
+        lane.reset(pathlib.Path("build") / model_folder(model_of(row["test"])))
         return run_test(row, lane.path, jobs, timeout)
     finally:
         lanes.put(lane)
@@ -380,15 +399,31 @@ def main():
                 print(f"mutants: {problem}, see {WORK.name}/logs")
             print(f"0 passed, {len(chosen) + len(outcomes)} failed")
             return 1
-        for lane in lanes[1:]:
+
+        # the other lanes start from the first lane's build and rebuild it at their own path
+        def build_lane(lane):
             for model in models:
                 folder = pathlib.Path("build") / model_folder(model or None)
-                if not (lane.path / folder).exists():
+                if not (lane.path / "unmutated" / folder.name).exists():
+                    if (lane.path / folder).exists():
+                        shutil.rmtree(lane.path / folder)
                     shutil.copytree(lanes[0].path / folder, lane.path / folder, symlinks=True)
+            return [build_base(model or None, 2, lane) for model in models]
+
+        if len(lanes) > 1:
+            with concurrent.futures.ThreadPoolExecutor(max_workers=len(lanes) - 1) as pool:
+                built = [result for results in pool.map(build_lane, lanes[1:]) for result in results]
+            base_cpu += sum(seconds for _, seconds in built)
+            problems = [problem for problem, _ in built if problem]
+            if problems:
+                for problem in problems:
+                    print(f"mutants: {problem}, see {WORK.name}/logs")
+                print(f"0 passed, {len(chosen) + len(outcomes)} failed")
+                return 1
         print(f"unmutated models {', '.join(model or 'top' for model in models)} built, "
               f"cpu {base_cpu:.0f} s", flush=True)
 
-    # rows of one file run one after another, so a lane recompiles the same code
+    # rows of one model run one after another
     chosen.sort(key=lambda row: (model_of(row["test"]) or "", row["file"], int(row["line"])))
     free = queue.Queue()
     for lane in lanes:
