@@ -1181,8 +1181,8 @@ are built in each lane and kept for the next run, which then rebuilds only
 what the RTL changed. Each row prints the user and system time of its build
 and test, and the run prints the total.
 
-At two jobs the whole table took 18.6 CPU minutes (user and system time,
-``make mutants`` with every unit), of which 4.0 for the three unmutated
+The whole table took 18.6 CPU minutes (user and system time) in one run of
+the runner of ``make mutants`` with two jobs, of which 4.0 for the three unmutated
 models and 1.5 for the eqy and formal rows. Before the lanes, with a fresh
 copy for each row and whole test modules for the new rows, it took 28.1.
 M16 and M24 change the structure of ndp_pbuf and rebuild most of the model
