@@ -8,6 +8,7 @@ import os
 import re
 import pathlib
 import resource
+import select as io_select
 import shutil
 import signal
 import subprocess
@@ -390,7 +391,8 @@ class Jobserver:
                 value = flag.split("=", 1)[1]
                 try:
                     if value.startswith("fifo:"):
-                        self.read_fd = self.write_fd = os.open(value[5:], os.O_RDWR)
+                        self.read_fd = self.write_fd = os.open(value[5:],
+                                                               os.O_RDWR | os.O_NONBLOCK)
                     else:
                         self.read_fd, self.write_fd = (int(fd) for fd in value.split(","))
                         os.fstat(self.read_fd)
@@ -407,18 +409,19 @@ class Jobserver:
         atexit.register(shutil.rmtree, folder, True)
         path = os.path.join(folder, "fifo")
         os.mkfifo(path)
-        self.read_fd = self.write_fd = os.open(path, os.O_RDWR)
+        self.read_fd = self.write_fd = os.open(path, os.O_RDWR | os.O_NONBLOCK)
         os.write(self.write_fd, b"+" * (total - 1))
         os.environ["MAKEFLAGS"] = f"-j{total} --jobserver-auth=fifo:{path}"
 
-    def acquire(self):
-        while True:
-            try:
-                token = os.read(self.read_fd, 1)
-            except InterruptedError:
-                continue
-            if token:
-                return token
+    def acquire(self, timeout):
+        """A token, or None when none came within the timeout."""
+        readable, _, _ = io_select.select([self.read_fd], [], [], timeout)
+        if not readable:
+            return None
+        try:
+            return os.read(self.read_fd, 1) or None
+        except (BlockingIOError, InterruptedError):
+            return None
 
     def release(self, token):
         os.write(self.write_fd, token)
@@ -477,12 +480,16 @@ class Scheduler:
                     threading.Thread(target=self._run, args=(slots, function, arguments),
                                      daemon=True).start()
                 elif self.waiting and self.jobserver and self.held() < self.total:
+                    # Poll for a token, so a job that ends meanwhile frees its
+                    # slot for the next one. Waiting on the token alone deadlocks
+                    # when every token is held by make targets that wait in turn.
                     self.condition.release()
                     try:
-                        token = self.jobserver.acquire()
+                        token = self.jobserver.acquire(0.5)
                     finally:
                         self.condition.acquire()
-                    self.tokens.append(token)
+                    if token:
+                        self.tokens.append(token)
                 else:
                     self.condition.wait()
             while self.tokens:

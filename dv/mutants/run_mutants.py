@@ -71,7 +71,7 @@ def test_command(test, jobs, timeout):
     # The models are optimized although a mutant recompiles its changed files:
     # row M00 took 44 s to build and 677 s to fail its test unoptimized, and
     # 53 s and 75 s optimized.
-    command = [sys.executable, "dv/run.py", "--build", "small", "--no-own-slot",
+    command = [sys.executable, "dv/run.py", "--build", "small",
                "--jobs", str(jobs), "--timeout", str(timeout)]
     unit = model_of(test)
     selection = test.partition(":")[2]
@@ -161,7 +161,7 @@ def build_base(unit, jobs, lane):
     folder = pathlib.Path("build") / model_folder(unit)
     lane.reset(folder)
     command = [sys.executable, "dv/run.py", "--build", "small", "--build-only",
-               "--no-own-slot", "--jobs", str(jobs)] + (["--unit", unit] if unit else [])
+               "--jobs", str(jobs)] + (["--unit", unit] if unit else [])
     log = WORK / "logs" / f"base-{unit or 'top'}-{lane.path.name}.log"
     code, output, cpu = measured(command, lane.path, TIMEOUT, log)
     if code != 0 or "BUILD FAILED" in output:
@@ -316,7 +316,7 @@ def main():
     parser.add_argument("--test", help="run the chosen rows against this test column instead, "
                                        "to try a test before it goes into the table")
     args = parser.parse_args()
-    jobs = args.jobs or os.cpu_count() or 1
+    jobs = args.jobs or len(os.sched_getaffinity(0)) or 1
 
     rows = read_table()
     if args.check:
@@ -379,6 +379,10 @@ def main():
 
     # UNMUTATED MODELS
     # one lane a worker; each mutant compiles with two jobs, then runs one simulator
+    # Every child counts one slot of its own beside the jobserver's tokens. The
+    # first stands for this target's make slot, which with children waiting on
+    # tokens alone sat idle while the test target held the rest, and on two
+    # cores that deadlocked CI.
     workers = max(1, min(len(chosen), jobs // 2))
     lanes = [Lane(WORK / f"lane{index}") for index in range(workers)]
     base_cpu = 0.0
