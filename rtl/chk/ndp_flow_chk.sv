@@ -95,6 +95,10 @@ module ndp_flow_chk
     input logic [  AXI_ID_W-1:0] awid,
     input logic [    LINE_W-1:0] aw_line,
     input logic [           7:0] awlen,
+    input logic                  wvalid,
+    input logic                  wready,
+    input logic                  wlast,
+    input logic [    KEEP_W-1:0] wstrb,
     input logic                  rvalid,
     input logic                  rready,
     input logic                  rlast,
@@ -423,6 +427,30 @@ module ndp_flow_chk
       awid
   ));
 
+  a_w_hold :
+  assert property (@(posedge clk) disable iff (!rst_n) wvalid && !wready |=> wvalid && $stable(
+      {wlast, wstrb}
+  ));
+
+  // WRITE BEATS AGAINST ADDRESSES
+  // The write engine offers an address together with a data beat, so either
+  // may be taken first. A retire slot's single beat can go one burst ahead of
+  // its address, and a tag's address can be taken before the last beat of
+  // its record, so bursts opened by an address lead bursts closed by a last
+  // beat by at most two and trail them by at most one.
+  logic signed [2:0] w_skew_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      w_skew_q <= '0;
+    end else begin
+      w_skew_q <= w_skew_q + 3'(awvalid && awready) - 3'(wvalid && wready && wlast);
+    end
+  end
+
+  a_w_skew :
+  assert property (@(posedge clk) disable iff (!rst_n) w_skew_q >= -3'sd1 && w_skew_q <= 3'sd2);
+
   // PIN COUNTS
   // Pins are counted here from the pipeline's outcomes: an install takes its
   // head packet's pin, a hit or a reset command takes one, and a TCP write
@@ -715,6 +743,10 @@ bind ndp_flow ndp_flow_chk u_flow_chk (
     .awid(axi.awid),
     .aw_line(axi.awaddr[ndp_pkg::AXI_ADDR_W-1:7]),
     .awlen(axi.awlen),
+    .wvalid(axi.wvalid),
+    .wready(axi.wready),
+    .wlast(axi.wlast),
+    .wstrb(axi.wstrb),
     .rvalid(axi.rvalid),
     .rready(axi.rready),
     .rlast(axi.rlast),

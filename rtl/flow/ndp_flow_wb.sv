@@ -74,16 +74,13 @@ module ndp_flow_wb
     W_HELD          // written, record still wanted by a merge
   } slot_state_e;
 
-  typedef enum logic [3:0] {
+  typedef enum logic [2:0] {
     E_IDLE,
-    E_AW_RECORD,
-    E_W_RECORD0,
-    E_W_RECORD1,
-    E_AW_TAG,
-    E_W_TAG,
-    E_AW_CLEAR,
-    E_W_CLEAR0,
-    E_W_CLEAR1
+    E_RECORD0,      // record address and first beat
+    E_RECORD1,      // tag address and second record beat
+    E_TAG,          // tag beat, with its address for a retire slot
+    E_CLEAR0,
+    E_CLEAR1
   } engine_state_e;
 
   slot_state_e                     slot_state_q   [WB_SLOTS];
@@ -96,6 +93,11 @@ module ndp_flow_wb
   logic          [ REST_KEY_W-1:0] slot_rest_q    [WB_SLOTS];
 
   engine_state_e                   engine_q;
+  engine_state_e                   engine_next;
+  logic                            aw_done_q;     // no address handshake left in this state
+  logic                            w_done_q;      // no data handshake left in this state
+  logic                            step;
+  logic                            engine_free;
   logic          [       WB_W-1:0] engine_slot_q;
   logic          [   WB_SLOTS-1:0] send_req;
   logic          [   WB_SLOTS-1:0] read_open;
@@ -200,7 +202,7 @@ module ndp_flow_wb
 
   // A merge read waits while the engine still sends a record from the
   // read port, and a send waits for a merge read of the same cycle.
-  assign merge_ready = !(engine_q inside {E_AW_RECORD, E_W_RECORD0, E_W_RECORD1});
+  assign merge_ready = !(engine_q inside {E_RECORD0, E_RECORD1});
   assign merge_rdata = rec_rdata;
 
   // RESPONSES
@@ -277,38 +279,58 @@ module ndp_flow_wb
   end
 
   // WRITE ENGINE
+  // The address and data channels move together: a record's address goes
+  // with its first beat and its tag's address with its second, so an
+  // eviction takes three cycles, the beats it writes. Each state waits for
+  // both of its handshakes, which may come in different cycles, and a beat
+  // may be taken ahead of its address as AXI allows. The next slot starts
+  // in the cycle the last beat is taken.
   assign clear_total = CLEAR_CNT_W'(1) << cfg.bucket_log2;
-  assign start_send = engine_q == E_IDLE && send_any && !merge_re;
-  assign start_clear = engine_q == E_IDLE && !send_any && clear_active_q && unit_idle &&
-                       clear_index_q != clear_total &&
-                       clear_out_q != 5'(CLEAR_OUTSTANDING);
   assign aw_fire = awvalid && awready;
   assign w_fire = wvalid && wready;
+  assign step = engine_q != E_IDLE && (aw_done_q || aw_fire) && (w_done_q || w_fire);
+  assign engine_free = engine_q == E_IDLE || (step && engine_q inside {E_TAG, E_CLEAR1});
+  assign start_send = engine_free && send_any && !merge_re;
+  assign start_clear = engine_free && !send_any && clear_active_q && unit_idle &&
+                       clear_index_q != clear_total &&
+                       clear_out_q != 5'(CLEAR_OUTSTANDING);
+
+  always_comb begin
+    engine_next = engine_q;
+    if (start_send && slot_retire_q[send_slot]) begin
+      engine_next = E_TAG;
+    end else if (start_send) begin
+      engine_next = E_RECORD0;
+    end else if (start_clear) begin
+      engine_next = E_CLEAR0;
+    end else if (engine_free) begin
+      engine_next = E_IDLE;
+    end else if (step) begin
+      case (engine_q)
+        E_RECORD0: engine_next = E_RECORD1;
+        E_RECORD1: engine_next = E_TAG;
+        E_CLEAR0:  engine_next = E_CLEAR1;
+        default:   engine_next = E_IDLE;
+      endcase
+    end
+  end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      engine_q <= E_IDLE;
+      engine_q  <= E_IDLE;
+      aw_done_q <= 1'b1;
+      w_done_q  <= 1'b1;
     end else begin
-      case (engine_q)
-        E_IDLE: begin
-          if (start_send && slot_retire_q[send_slot]) begin
-            engine_q <= E_AW_TAG;
-          end else if (start_send) begin
-            engine_q <= E_AW_RECORD;
-          end else if (start_clear) begin
-            engine_q <= E_AW_CLEAR;
-          end
-        end
-        E_AW_RECORD: if (aw_fire) engine_q <= E_W_RECORD0;
-        E_W_RECORD0: if (w_fire) engine_q <= E_W_RECORD1;
-        E_W_RECORD1: if (w_fire) engine_q <= E_AW_TAG;
-        E_AW_TAG:    if (aw_fire) engine_q <= E_W_TAG;
-        E_W_TAG:     if (w_fire) engine_q <= E_IDLE;
-        E_AW_CLEAR:  if (aw_fire) engine_q <= E_W_CLEAR0;
-        E_W_CLEAR0:  if (w_fire) engine_q <= E_W_CLEAR1;
-        E_W_CLEAR1:  if (w_fire) engine_q <= E_IDLE;
-        default:     engine_q <= E_IDLE;
-      endcase
+      engine_q <= engine_next;
+      if (step || engine_free) begin
+        // the tag beat of a record and the second clear beat carry no address
+        aw_done_q <= engine_next == E_IDLE || engine_next == E_CLEAR1 ||
+                     (engine_next == E_TAG && engine_q == E_RECORD1);
+        w_done_q  <= engine_next == E_IDLE;
+      end else begin
+        aw_done_q <= aw_done_q || aw_fire;
+        w_done_q  <= w_done_q || w_fire;
+      end
     end
   end
 
@@ -320,23 +342,24 @@ module ndp_flow_wb
 
   // WRITE ADDRESS
   // The address is held in a register, so the arbiter's address slice is fed
-  // from a flop. It is loaded in every idle cycle, with that of the slot to
-  // send or else of the next bucket to clear, and as the record's tag write
-  // follows. The slot's fields are selected by the one-hot send pick.
-  assign aw_load = engine_q == E_IDLE || (engine_q == E_W_RECORD1 && w_fire);
+  // from a flop. It is loaded whenever the engine can start, with that of the
+  // slot to send or else of the next bucket to clear, and as a record's
+  // address is taken, with its tag's. The slot's fields are selected by the
+  // one-hot send pick.
+  assign aw_load = engine_free || (engine_q == E_RECORD0 && aw_fire);
 
   always_comb begin
     send_first = send_req & (~send_req + WB_SLOTS'(1));
-    aw_slot    = (engine_q == E_IDLE) ? send_first : WB_SLOTS'(1) << engine_slot_q;
+    aw_slot    = (engine_q == E_RECORD0) ? WB_SLOTS'(1) << engine_slot_q : send_first;
     aw_row     = '0;
-    aw_tag     = engine_q != E_IDLE;
+    aw_tag     = engine_q == E_RECORD0;
     for (int s = 0; s < WB_SLOTS; s++) begin
       if (aw_slot[s]) begin
         aw_row |= {slot_bucket_q[s], slot_dway_q[s]};
         aw_tag |= slot_retire_q[s];
       end
     end
-    if (engine_q == E_IDLE && !send_any) begin
+    if (engine_q != E_RECORD0 && !send_any) begin
       aw_base   = cfg.bucket_base;
       aw_offset = AXI_ADDR_W'(clear_index_q) << 7;
     end else if (aw_tag) begin
@@ -358,32 +381,23 @@ module ndp_flow_wb
 
   // CHANNEL OUTPUTS
   always_comb begin
-    awvalid = 1'b0;
-    awid = {1'b0, (AXI_ID_W - 1)'(engine_slot_q)};
-    awlen = 8'd1;
-    wvalid = 1'b0;
-    wdata = rec_rdata[DATA_W-1:0];
-    wstrb = '1;
-    wlast = 1'b0;
+    awvalid = engine_q != E_IDLE && !aw_done_q;
+    awid    = {1'b0, (AXI_ID_W - 1)'(engine_slot_q)};
+    awlen   = 8'd0;
+    wvalid  = engine_q != E_IDLE && !w_done_q;
+    wdata   = rec_rdata[DATA_W-1:0];
+    wstrb   = '1;
+    wlast   = 1'b0;
     case (engine_q)
-      E_AW_RECORD: begin
-        awvalid = 1'b1;
+      E_RECORD0: begin
+        awlen = 8'd1;
       end
-      E_W_RECORD0: begin
-        wvalid = 1'b1;
+      E_RECORD1: begin
+        wdata = rec_rdata[RECORD_W-1:DATA_W];
+        wlast = 1'b1;
       end
-      E_W_RECORD1: begin
-        wvalid = 1'b1;
-        wdata  = rec_rdata[RECORD_W-1:DATA_W];
-        wlast  = 1'b1;
-      end
-      E_AW_TAG: begin
-        awvalid = 1'b1;
-        awlen = 8'd0;
-      end
-      E_W_TAG: begin
-        wvalid = 1'b1;
-        wlast  = 1'b1;
+      E_TAG: begin
+        wlast = 1'b1;
         if (slot_dway_q[engine_slot_q][0]) begin
           wdata = {slot_tag_q[engine_slot_q], {TAG_W{1'b0}}};
           wstrb = {{(KEEP_W / 2) {1'b1}}, {(KEEP_W / 2) {1'b0}}};
@@ -397,18 +411,14 @@ module ndp_flow_wb
           wstrb = KEEP_W'(1) << (slot_dway_q[engine_slot_q][0] ? KEEP_W / 2 : 0);
         end
       end
-      E_AW_CLEAR: begin
-        awvalid = 1'b1;
-        awid    = CLEAR_ID;
+      E_CLEAR0: begin
+        awid  = CLEAR_ID;
+        awlen = 8'd1;
+        wdata = '0;
       end
-      E_W_CLEAR0: begin
-        wvalid = 1'b1;
-        wdata  = '0;
-      end
-      E_W_CLEAR1: begin
-        wvalid = 1'b1;
-        wdata  = '0;
-        wlast  = 1'b1;
+      E_CLEAR1: begin
+        wdata = '0;
+        wlast = 1'b1;
       end
       default: begin
       end
@@ -435,10 +445,10 @@ module ndp_flow_wb
       end else if (clear_done) begin
         clear_active_q <= 1'b0;
       end
-      if (engine_q == E_AW_CLEAR && aw_fire) begin
+      if (engine_q == E_CLEAR0 && aw_fire) begin
         clear_index_q <= clear_index_q + CLEAR_CNT_W'(1);
       end
-      clear_out_q <= clear_out_q + 5'(engine_q == E_AW_CLEAR && aw_fire) - 5'(clear_b);
+      clear_out_q <= clear_out_q + 5'(engine_q == E_CLEAR0 && aw_fire) - 5'(clear_b);
     end
   end
 
