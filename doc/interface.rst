@@ -1495,6 +1495,13 @@ per packet to each per-entry array are:
      - 1 job write when held, 1 job read at release
      - through the dispatcher's packet-table port
 
+A packet that misses adds two set-pipeline operations, its install and its
+replay, so with every packet a miss the set pipeline is busy in about 93% of
+the cycles at one packet every 5.4 cycles. A miss reads two bursts of two
+beats from DRAM, and its dirty victim writes a record burst of two beats and
+a tag burst of one. The write-back engine sends each address together with a
+data beat, so an eviction takes three cycles of the write channel.
+
 
 Limits
 ------

@@ -18,6 +18,19 @@ Open faults and ordering costs
 * An entry installed without a job (a dropped pickup) keeps its fresh bit
   until its flow's next job, which then waits once behind the untracked jobs
   queued before it.
+* The large build does not keep up with every packet a miss at the line
+  rate. The set pipeline spends five operations on each such packet (lookup,
+  install, replay, TCP write and pin release), about 93% of its cycles, and
+  new lookups come last in its priority. They wait while a run of installs
+  and replays passes and then come out in a burst that fills all 32 MSHRs.
+  Misses then go to the overflow list, whose replays need every MSHR walk
+  and install to stop, and installs wait whenever the list holds misses and
+  an MSHR is free. Nearly every MSHR then waits to install, and the block
+  does not recover while the load lasts (seen with a monitor of the MSHR
+  states in a run of the test below). ``test_misses.EveryPacketMissesTest``
+  fails in the large build for this reason: 4,096 minimum-size frames
+  offered over 22,020 cycles take 37,611, with 32,505 cycles of ingress
+  stall.
 
 Verification gaps
 -----------------
@@ -93,9 +106,6 @@ Verification gaps
 * The 32 backlogged flows of the IMIX target are greedy senders at the line
   rate's share, about 1.3 Gb/s each, below one engine's rate. A backlog that
   lasts is shown by ``test_load.LoadSpreadTest`` at the full ingress rate.
-* The line-rate targets reach at most 7 misses in flight in the large build
-  and 4 in the small one. No target test runs the budget of about 15 misses
-  in flight when every packet misses.
 * The packet buffer's high-water mark in the target tests comes from reading
   ``FREE_CELLS`` every 256 cycles, so a shorter peak can be missed.
 * ``test_traffic.LatencyTest`` assumes back-to-back egress beats and reads
