@@ -2,7 +2,7 @@ import os
 import random
 
 import cocotb
-from cocotb.triggers import ClockCycles, RisingEdge
+from cocotb.triggers import ClockCycles, RisingEdge, Timer
 from cocotbext.axi import (AxiLiteBus, AxiLiteMaster, AxiStreamBus, AxiStreamFrame,
                            AxiStreamSink, AxiStreamSource)
 from pyuvm import (uvm_analysis_port, uvm_component, uvm_driver, uvm_env, uvm_sequence,
@@ -87,6 +87,25 @@ class FrameSequence(uvm_sequence):
             mac_error = entry[2] if len(entry) > 2 else False
             outcome = entry[3] if len(entry) > 3 else None
             item = FrameItem(frame=frame, port=port, mac_error=mac_error, outcome=outcome)
+            await self.start_item(item)
+            await self.finish_item(item)
+
+
+class TimedSequence(uvm_sequence):
+    """Hands each frame to the driver at its start cycle, with its outcome already predicted."""
+
+    def __init__(self, name, entries, bench):
+        super().__init__(name)
+        self.entries = entries
+        self.bench = bench
+
+    async def body(self):
+        bench = self.bench
+        for frame, port, start, outcome in self.entries:
+            ahead = start - bench.cycle
+            if ahead > 0:
+                await Timer(ahead * CLOCK_PS, unit="ps")
+            item = FrameItem(frame=frame, port=port, outcome=outcome)
             await self.start_item(item)
             await self.finish_item(item)
 
@@ -375,6 +394,22 @@ class NdpTest(uvm_test):
 
     async def body(self):
         pass
+
+    # EXPECTED OUTCOMES
+    def outcome_of(self, frame):
+        for item in reversed(self.env.scoreboard.outcomes):
+            if item.frame == frame:
+                return item.outcome
+        raise TestFailure("frame not sent")
+
+    def expect(self, entry, action, reason=frames.RSN_NONE):
+        """The model's outcome of a sent entry, which must be the one the specification gives."""
+        outcome = self.outcome_of(entry[0])
+        if outcome.action != action or outcome.reason != reason:
+            raise TestFailure(f"model gives {outcome.action} {frames.REASON_NAMES[outcome.reason]}, "
+                              f"expected {action} {frames.REASON_NAMES[reason]}")
+        self.chosen.append((entry, action, reason))
+        return outcome
 
     async def send(self, frames):
         """frames: (bytes, port) or (bytes, port, mac_error) tuples, sent in order."""

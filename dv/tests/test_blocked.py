@@ -51,20 +51,6 @@ class BlockedTest(NdpTest):
         self.counts = {}            # counter index -> expected value
         self.alerts_expected = None
 
-    def outcome_of(self, frame):
-        for item in reversed(self.env.scoreboard.outcomes):
-            if item.frame == frame:
-                return item.outcome
-        raise TestFailure("frame not sent")
-
-    def expect(self, entry, action, reason=RSN_NONE):
-        outcome = self.outcome_of(entry[0])
-        if outcome.action != action or outcome.reason != reason:
-            raise TestFailure(f"model gives {outcome.action} {frames.REASON_NAMES[outcome.reason]}, "
-                              f"expected {action} {frames.REASON_NAMES[reason]}")
-        self.chosen.append((entry, action, reason))
-        return outcome
-
     def expect_all(self, entries, action, reason=RSN_NONE):
         for entry in entries:
             self.expect(entry, action, reason)

@@ -5,12 +5,11 @@ from itertools import cycle
 
 import cocotb
 import pyuvm
-from cocotb.triggers import RisingEdge, Timer
-from pyuvm import uvm_sequence
+from cocotb.triggers import RisingEdge
 
 from model import frames, ndp
-from tb.env import (CACHE_SETS, CLOCK_PS, MSHRS, RECORD_BASE, SMALL, FrameItem, NdpTest,
-                    TestFailure)
+from tb.env import (CACHE_SETS, MSHRS, RECORD_BASE, SMALL, NdpTest, TestFailure,
+                    TimedSequence)
 from tb.fast_io import quicken, raw
 from tb.traffic import IMIX, aimed_fast, crowded_sets, imix_sizes, v4_key, wire_cycles
 
@@ -20,27 +19,6 @@ FLOWS_PER_SET = 2 * WAYS
 FLOWS = FLOWS_PER_SET * CACHE_SETS
 MIN_PAYLOAD = IMIX[0][0]
 LOADER_ID = 0x20
-
-
-# TIMED INGRESS
-
-class ScheduledFrames(uvm_sequence):
-    """Each frame goes to the driver at its start cycle, with its outcome already predicted."""
-
-    def __init__(self, name, entries, bench):
-        super().__init__(name)
-        self.entries = entries
-        self.bench = bench
-
-    async def body(self):
-        bench = self.bench
-        for frame, port, start, outcome in self.entries:
-            ahead = start - bench.cycle
-            if ahead > 0:
-                await Timer(ahead * CLOCK_PS, unit="ps")
-            item = FrameItem(frame=frame, port=port, outcome=outcome)
-            await self.start_item(item)
-            await self.finish_item(item)
 
 
 # MONITOR
@@ -251,7 +229,7 @@ class EveryPacketMissesTest(NdpTest):
         monitor = MissMonitor(cocotb.top)
         origin = bench.cycle
         watcher = cocotb.start_soon(monitor.run())
-        await ScheduledFrames(name, entries, bench).start(self.env.sequencer)
+        await TimedSequence(name, entries, bench).start(self.env.sequencer)
         await bench.rx.wait()
         await self.drain()
         monitor.running = False

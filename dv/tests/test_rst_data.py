@@ -46,20 +46,6 @@ class RstDataTest(NdpTest):
         self.pairs = []             # (offender connection, offender end, Sr, Ss)
         self.counts = {}            # counter index -> value
 
-    def outcome_of(self, frame):
-        for item in reversed(self.env.scoreboard.outcomes):
-            if item.frame == frame:
-                return item.outcome
-        raise TestFailure("frame not sent")
-
-    def expect(self, entry, action, reason=RSN_NONE):
-        outcome = self.outcome_of(entry[0])
-        if outcome.action != action or outcome.reason != reason:
-            raise TestFailure(f"model gives {outcome.action} {frames.REASON_NAMES[outcome.reason]}, "
-                              f"expected {action} {frames.REASON_NAMES[reason]}")
-        self.chosen.append((entry, action, reason))
-        return outcome
-
     def expect_alert(self, rule, payload, ending, seq):
         """A match of rule completed by the last byte of ending, the first copy in payload."""
         offset = payload.index(ending) + len(ending) - 1

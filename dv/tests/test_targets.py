@@ -3,14 +3,13 @@ import time
 
 import cocotb
 import pyuvm
-from cocotb.triggers import ClockCycles, RisingEdge, Timer
-from pyuvm import uvm_sequence
+from cocotb.triggers import ClockCycles, RisingEdge
 
 from model import frames, ndp
 from model.layout import FS_SYN_ONLY
 from tb import regs
-from tb.env import (CACHE_SETS, CELLS, CLOCK_PS, ENGINES, SMALL, FrameItem, NdpTest,
-                    TestFailure)
+from tb.env import (CACHE_SETS, CELLS, ENGINES, SMALL, NdpTest, TestFailure,
+                    TimedSequence)
 from tb.fast_io import quicken, raw
 from tb.traffic import (SYN_SERVER, Imix, aimed_fast, beats_of, crowded_sets, distinct_sets,
                         spread, v4_key)
@@ -25,27 +24,6 @@ CELL_W = (CELLS - 1).bit_length()
 ENTRY_W = (CACHE_SETS - 1).bit_length() + 2
 LEN_W = 14
 FRAME_CELLS_W = 6
-
-
-# TIMED INGRESS
-
-class TimedSequence(uvm_sequence):
-    """Hands each frame to the driver at its start cycle, with its outcome already predicted."""
-
-    def __init__(self, name, entries, bench):
-        super().__init__(name)
-        self.entries = entries
-        self.bench = bench
-
-    async def body(self):
-        bench = self.bench
-        for frame, port, start, outcome in self.entries:
-            ahead = start - bench.cycle
-            if ahead > 0:
-                await Timer(ahead * CLOCK_PS, unit="ps")
-            item = FrameItem(frame=frame, port=port, outcome=outcome)
-            await self.start_item(item)
-            await self.finish_item(item)
 
 
 # MONITORS
