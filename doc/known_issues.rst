@@ -102,9 +102,6 @@ Verification gaps
   language reads as X, but Verilator keeps the lane's class, so
   ``test_scan_classes.class_map_first_lanes`` passes on the copy. It is
   listed as a known survivor, not waived.
-* Mutant M40 (a dequeue that leaves its lane out of service) survives
-  ``formal_disp_owner``, which passes on the copy at its depth. It is listed
-  as a known survivor until the proof catches it.
 * No register shows the pin counts. ``test_traffic.IdlePinsTest`` sees them
   only through the aging sweep, which skips a pinned way, so it covers the
   cache entries of flows left in the table after traffic, not entries freed
@@ -138,6 +135,25 @@ Verification gaps
   moved, as M25 once did. ``run_mutants.py --check`` finds every row that is
   not at its line, but ``make mutants`` does not run it.
 * ``ndp_tcp_rules`` keeps a local loop that may be a one-hot-to-index copy.
+* The top-level DRAM model answers writes within a few cycles. The large
+  build's write-back buffer holds each of its 8 slots until the write
+  response, so with a write response as slow as a read (about 40 cycles) a
+  slot would last about 7 cycles an eviction, against the 5.4 that the line
+  rate needs when every packet misses. No test runs slow write responses at
+  the line rate.
+* The specification does not say which of ``CLOSED`` and ``RESET_FLOW``
+  later packets take after a reset match in an honoured RST's data, once
+  the flow's close and the reset-flow command have both landed. The model
+  and the RTL both give ``CLOSED`` to packets sent after the block went
+  idle.
+* The specification does not say whether a partial time tick counts towards
+  the 2^16 ticks between marking passes, nor whether the FIN of an RST with
+  data counts in the end of its segment. Neither is tested, and
+  ``test_aging.LargestTimeoutTest`` runs one cycle a tick.
+* Synthesis still warns of reads that can run past an array's end in
+  ``ndp_ram_1r1w`` (``mem[raddr]``, both builds) and ``ndp_fifo``
+  (``mem[rd_ptr]``, large build), where a depth is not a power of two.
+  Whether either index can reach past the last entry was not traced.
 * The protocol model follows the sweep's visit and the write-back merge only
   at reduced sizes. Two DRAM ways with the sweep on run with one bucket and
   one MSHR, and the runs with two write-back slots or two DRAM ways run with
@@ -215,34 +231,29 @@ the requirements. The best figure of each unit:
 Timing
 ------
 
-* The large build meets 400 MHz by the synthesis layout estimate with 21 ps
-  to spare (``make synth``). With ideal clocks and unbuffered wide nets
-  four units miss: ndp_disp by 497 ps (the out-of-order table's hold
-  decision), ndp_flow by 284 ps (the MSHR state into the tag RAM read
-  enable; the resolver's RAM read address drives 30 macro pins from one
-  gate), ndp_act by 226 ps (the RST request FIFO to its header part) and
-  ndp_scan by 19 ps (the queue head's block point). The last two gave +82
-  and +116 ps in the run before with their RTL unchanged: paths that no
-  change touched moved by up to 400 ps between runs.
+* The large build meets 400 MHz by the synthesis layout estimate with 7 ps
+  to spare (``make synth``, commit 98ba146). With ideal clocks and
+  unbuffered wide nets four units miss: ndp_flow by 520 ps (an MSHR's state
+  into the resolver's RAM read address, which one gate drives into 30 macro
+  pins), ndp_disp by 310 ps (the out-of-order table's update register
+  through the cell count adders into a direction's cell count), ndp_regs by
+  146 ps (the 64-bit time stamp counter) and ndp_parse by 34 ps (the region
+  checksum tree). The last two passed in the run before with their RTL
+  unchanged: paths that no change touched moved by up to 400 ps between
+  runs.
 * The timing changes to ndp_flow and ndp_act were measured on each unit
   synthesized alone, with inputs at 30% of the period.
 * The out-of-order table's update is now applied from a register in the
   cycle after its hold decision, with the pending allocation and every
   removal forwarded to the look-up (design review, the forwarded registered
-  update). The figure of ndp_disp above is from ``make synth`` on the RTL
-  before that change, and ``make synth`` has not been run since.
-  In unit runs of ndp_disp alone (large build, inputs at 30% of the
-  period, the synthesis step of ``make pnr`` and then the netlist timed as
-  written, unbuffered) the table's worst path went from -373 ps (the hold
-  decision into a direction's cell count, 17,575 failing endpoints in the
-  table) to -141 ps (the look-up registers into the covered-head count of
-  the update register, 6 endpoints). A second run, with that count moved to
-  the update cycle, gave -155 ps on the decision's drop command and the
-  ``held_evt`` port (60 endpoints), paths that the change left as they were
-  and that passed by 169 ps in the first run. The worst path of ndp_disp in
-  those runs is in its queue (-4,495 ps before, -4,485 ps after), which the
-  change does not touch and which ``make synth`` does not report as
-  failing, so the unit runs are not comparable with the figure above.
+  update). ``make synth`` gives ndp_disp -310 ps after it, against -497 ps
+  on the hold decision before. In unit runs of ndp_disp alone (large build,
+  inputs at 30% of the period, the synthesis step of ``make pnr`` and then
+  the netlist timed as written, unbuffered) the table's worst path went
+  from -373 ps (17,575 failing endpoints in the table) to -141 ps (the
+  look-up registers into the covered-head count of the update register, 6
+  endpoints), and -155 ps in a second attempt that moved that count to the
+  update cycle. Two attempts were made, and the table's paths still miss.
 * The 50 Gb/s run with every minimum-size frame held once and released,
   measuring ingress stalls (review row D46), has not been written.
   ``test_ooo_table.release_chain_timing`` logs the cycles per release but
