@@ -35,12 +35,12 @@ the host only after its verdict. Alerts leave on a 128-bit stream.
   table of four-way buckets with 32-byte tags and 128-byte records, and a
   four-way write-back context cache with pipelined misses through the MSHR
   file, in-order replay of waiting packets, write-back of dirty victims,
-  misses served from the write-back buffer, an aging sweep that frees idle
-  ways, the table-full outcome after a DRAM error response and a table-clear
+  misses served from the write-back buffer, an aging sweep whose age mark
+  retires every idle way whatever the timeouts, the table-full outcome after a DRAM error response and a table-clear
   command.
 - Per-direction TCP tracking with scaled windows and sequence wrap: the
   handshake, in-order segments, out-of-window segments and ACKs, RSTs
-  honoured only at N, SYNs on established and closed flows, four
+  honoured only at N with their payload scanned before the verdict, SYNs on established and closed flows, four
   retransmission records per direction retired by ACKs, and the 64 KB
   per-flow cap.
 - Out-of-order data, FIN and RST segments are held in the dispatcher's
@@ -75,22 +75,23 @@ the host only after its verdict. Alerts leave on a 128-bit stream.
 
 | figure | value | measured by |
 |---|---|---|
-| 50 Gb/s IMIX, 1,024 flows (32 backlogged), 200,000 cycles, large build | 8,156 of 8,156 frames forwarded, no ingress stall, 1,912 misses with up to 7 in flight, engines busy 59% to 70%, dispatcher queue up to 21, packet buffer high-water 145 of 2,048 cells | `make test` (`test_targets.ImixLineRateTest`) |
-| 10 Gb/s IMIX, 256 flows (8 backlogged), 200,000 cycles, small build | 1,632 of 1,632 frames forwarded, no ingress stall, 405 misses with up to 4 in flight, engines busy 61% to 68%, queue up to 6, high-water 32 of 512 cells | `make test` (`test_targets.ImixLineRateTest`) |
+| 50 Gb/s IMIX, 1,024 flows (32 backlogged), 200,000 cycles, large build | 8,156 of 8,156 frames forwarded, no ingress stall, 1,914 misses with up to 7 in flight, engines busy 59% to 68%, dispatcher queue up to 21, packet buffer high-water 145 of 2,048 cells | `make regress` (`test_targets.ImixLineRateTest`) |
+| 10 Gb/s IMIX, 256 flows (8 backlogged), 200,000 cycles, small build | 1,632 of 1,632 frames forwarded, no ingress stall, 406 misses with up to 4 in flight, engines busy 61% to 70%, queue up to 6, high-water 32 of 512 cells | `make regress` (`test_targets.ImixLineRateTest`) |
 | 30% random-tuple SYNs among established IMIX at line rate | no established flow lost its context or a packet: 3,247 of 3,247 frames forwarded (large), 650 of 650 (small), no restart alert | `make test` (`test_targets.RandomSynLineRateTest`) |
 | minimum-size frames at 50 Gb/s (one every 5.4 cycles) | 0 ingress stall cycles over 1,600 frames (large build) | `make test` (`test_traffic.MinSizeLineRateTest`) |
+| every packet a cache miss at the line rate, 60-byte frames then IMIX, DRAM reads after 40 cycles (target: no ingress stall) | small build: 2,304 60-byte and 512 IMIX frames forwarded with no stall, up to 4 misses in flight (mean 3.5), 95 cycles a miss. Large build: not met, 4,096 60-byte frames offered over 22,020 cycles take 37,611 with 32,505 cycles of ingress stall, up to 32 misses in flight (mean 10.7), 99 cycles a miss; its 1,024 IMIX frames pass with up to 10 in flight | `make test` (`test_misses.EveryPacketMissesTest`) |
 | dispatch with 32 backlogged flows at the full ingress rate (large build) | every engine busy 96.8% to 99.4% of the cycles with a direction ready, up to 208 packets queued in the dispatcher | `make test` (`test_load.LoadSpreadTest`) |
 | in-order cached 1,460-byte segment, last beat in to first beat out | 1,534 cycles at the port handshakes (target: payload + 96 = 1,556) | `make test` (`test_targets.CachedLatencyTest`) |
 | table swap of 4,096 states under line-rate traffic, cycles of the pause request | 4,105 with cached IMIX and 4,108 with 30% random-tuple SYNs (large build), no drop and no ingress stall (target: 4,300) | `make test` (`test_swap.SwapPauseCachedTest`, `SwapPauseRandomSynTest`) |
 | line and branch coverage of the design RTL, both builds merged | 98.9% of lines, 97.9% of branches, every unit over 90%, ten of ten cover properties hit, no exclusion | `make coverage` |
 | formal proofs at small sizes | eight proofs pass: packet-buffer cells (4) and the miss bound unbounded by k-induction, the dispatcher's one engine a direction bounded at depth 39 on 2 cells (a second service period) and its arrival order at depth 23 on 4 cells, each with a cover run of what its depth reaches, the out-of-order release order and the cache pins bounded at depth 7; their SVA passes on the simulator of `tools/` in one top-level test | `make formal` |
-| one-line faults of the mutant table | 33 of 38 rows killed by their test, M31 proved equivalent, M23 and M37 waived, M28 and M40 not killed (known survivors); 18.6 CPU minutes at two jobs, of which 4.0 for the unmutated models | `make mutants` |
+| one-line faults of the mutant table | 34 of 38 rows killed by their test (M40 by the owner proof failing on its copy), M31 proved equivalent, M23 and M37 waived, M28 not killed (a known survivor); 24.0 CPU minutes at four jobs, of which 5.4 for the unmutated models | `make mutants` |
 | layout of ndp_tcp (large build), slow and fast corners | setup +499.1 / +1,155.7 ps, hold +22.9 / +4.6 ps, every net routed, no DRC fault, routed netlist proved equal to the RTL | `make pnr` |
 | layout of ndp_parse (large build) | routed with no DRC fault and proved equal, setup met, hold -23.9 ps at the fast corner (target: no negative slack) | `make pnr` |
 | layout of the other six units | not closed: router faults at the RAM macros (ndp_pbuf, ndp_regs, ndp_act), setup -1,317 ps on the DFA loop (ndp_scan) and -1,270 ps in ndp_flow after placement, ndp_disp not placed (17,346 ports) | `make pnr` |
 | synthesized netlist of the small build in the simulator, from X | every valid, ready and irq output known in the 500 cycles after reset; `test_flow.HandshakeAlertCloseTest` passes | `make gate-sim` |
-| large build at 400 MHz, slow corner, by the synthesis layout estimate | met with 21 ps to spare, 1,186,591 cells, 2.61 mm2 with RAM macros; with ideal clocks and unbuffered nets four units still miss (worst -497 ps) | `make synth` |
-| DFA table loop (ideal clocks, unbuffered) | +657 ps | `make synth` |
+| large build at 400 MHz, slow corner, by the synthesis layout estimate | met with 7 ps to spare, 1,208,664 cells, 2.61 mm2 with RAM macros; with ideal clocks and unbuffered nets four units still miss (worst -520 ps, ndp_flow) | `make synth` |
+| DFA table loop (ideal clocks, unbuffered) | +664 ps | `make synth` |
 
 The block is not at release 1.0: the layout of seven of its eight units
 does not yet meet the 400 MHz targets at both corners with every net routed
