@@ -786,8 +786,9 @@ Results
 ~~~~~~~
 
 Each figure was measured once by ``python3 dv/run.py --build B --test
-T --jobs 1``, where T is the test of the row, on an 8-core machine shared
-with other jobs. The wall time is the test's own.
+T``, where T is the test of the row, on an 8-core machine shared with other
+jobs, and the two IMIX rows by ``make regress``. The wall time is the
+test's own.
 
 .. list-table::
    :header-rows: 1
@@ -801,18 +802,18 @@ with other jobs. The wall time is the test's own.
      - large
      - ``test_targets.ImixLineRateTest``
      - every frame forwarded, no ingress stall, no scoreboard error
-     - 8,156 of 8,156 frames forwarded, no stall, 1,912 misses and
-       6,244 hits, up to 7 misses in flight (mean 0.81), buffer high-water
-       145 of 2,048 cells, engines busy 59% to 70% (mean 64%), up to 21
-       packets queued (mean 8.9), 720 s
+     - 8,156 of 8,156 frames forwarded, no stall, 1,914 misses and
+       6,242 hits, up to 7 misses in flight (mean 0.81), buffer high-water
+       145 of 2,048 cells, engines busy 59% to 68% (mean 64%), up to 21
+       packets queued (mean 8.9), 127 s (``make regress``)
    * - 10 Gb/s IMIX, 256 flows, 8 backlogged, 200,000 cycles
      - small
      - ``test_targets.ImixLineRateTest``
      - the same
-     - 1,632 of 1,632 frames forwarded, no stall, 405 misses and 1,227
+     - 1,632 of 1,632 frames forwarded, no stall, 406 misses and 1,226
        hits, up to 4 misses in flight (mean 0.17), buffer high-water 32 of
-       512 cells, engines busy 61% to 68% (mean 64%), up to 6 packets queued
-       (mean 1.8), 210 s
+       512 cells, engines busy 61% to 70% (mean 64%), up to 6 packets queued
+       (mean 1.8), 35 s (``make regress``)
    * - 30% random-tuple SYNs at line rate
      - large
      - ``test_targets.RandomSynLineRateTest``
@@ -847,10 +848,10 @@ with other jobs. The wall time is the test's own.
      - ``test_misses.EveryPacketMissesTest``
      - no ingress stall, every frame forwarded, no hit
      - fails (known failure): the 4,096 60-byte frames, offered over 22,020
-       cycles, took 79,193 cycles with 74,130 of ingress stall, and all were
+       cycles, took 37,611 cycles with 32,505 of ingress stall, and all were
        forwarded as misses with no hit, up to 32 misses in flight (mean
-       4.9), 96 cycles a miss. The 1,024 IMIX frames passed with up to 10
-       in flight (mean 3.9). 452 s, 297 s of CPU
+       10.7), 99 cycles a miss. The 1,024 IMIX frames passed with up to 10
+       in flight (mean 3.9)
    * - the same
      - small
      - ``test_misses.EveryPacketMissesTest``
