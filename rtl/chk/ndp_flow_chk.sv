@@ -707,7 +707,7 @@ bind ndp_flow ndp_flow_chk u_flow_chk (
     .cells_count(u_tags.stage2_meta.way[u_tags.stage2.way].cells),
     .cells_sub(u_tags.stage2.pin.cells_sub),
     .replay_offered (u_tags.from_mshr.replay_valid && u_tags.sel_producer && !u_tags.tcp_valid &&
-                   !u_tags.pin_valid),
+                   !u_tags.pin_valid && !u_tags.u_issue.new_first),
     .replay_grant(u_tags.replay_grant),
     .tcp_wr_valid(tcp_wr.valid),
     .pin_rel_valid(pin_rel.valid),

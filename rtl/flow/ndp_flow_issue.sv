@@ -54,6 +54,8 @@ module ndp_flow_issue
     output logic                 window_empty
 );
 
+  localparam logic [1:0] NEW_WAIT = 2'd3;
+
   desc_t                     window_desc         [NEW_DEPTH];
   logic      [         31:0] window_hash         [NEW_DEPTH];
   logic      [NEW_PTR_W-1:0] window_wr;
@@ -62,6 +64,9 @@ module ndp_flow_issue
   logic                      window_push;
   logic                      window_has_unissued;
   logic                      issue_new;
+  logic                      new_eligible;
+  logic                      new_first;
+  logic      [          1:0] new_wait_q;        // cycles a new lookup has waited
   logic      [ BUCKET_W-1:0] bucket_mask;
   logic      [ BUCKET_W-1:0] sel_bucket;
   desc_t                     reentry_desc;
@@ -99,6 +104,24 @@ module ndp_flow_issue
       if (commit_new) begin
         window_head <= window_head + NEW_PTR_W'(1);
       end
+    end
+  end
+
+  // NEW LOOKUP TURN
+  // A new lookup that has waited NEW_WAIT cycles goes ahead of the MSHR
+  // file's replays and installs, so a run of them cannot hold back new
+  // lookups for long. A retry starts the wait again, which keeps a lookup that
+  // cannot proceed from taking those cycles. Overflow replays keep their
+  // priority, because new lookups retry throughout an overflow walk.
+  assign new_eligible = window_has_unissued && !retry && sel_producer;
+  assign new_first    = new_wait_q == NEW_WAIT && new_eligible &&
+                        !(replay_valid && replay_req.overflow);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || retry || issue_new || !new_eligible) begin
+      new_wait_q <= '0;
+    end else if (new_wait_q != NEW_WAIT) begin
+      new_wait_q <= new_wait_q + 2'd1;
     end
   end
 
@@ -149,6 +172,13 @@ module ndp_flow_issue
       sel.pin   = pin_data;
       sel.set   = pin_data.entry[ENTRY_W-1:2];
       sel.way   = pin_data.entry[1:0];
+    end else if (new_first) begin
+      issue_new  = 1'b1;
+      sel.op     = OP_NEW;
+      sel.ptr    = window_issue;
+      sel.desc   = window_desc[window_issue[1:0]];
+      sel.bucket = sel_bucket;
+      sel.set    = sel_bucket[SET_W-1:0];
     end else if (replay_valid && sel_producer) begin
       replay_grant = 1'b1;
       sel.op       = OP_REPLAY;
@@ -178,7 +208,7 @@ module ndp_flow_issue
       sel.desc      = reentry_desc;
       sel.set       = reentry_data.entry[ENTRY_W-1:2];
       sel.way       = reentry_data.entry[1:0];
-    end else if (window_has_unissued && !retry && sel_producer) begin
+    end else if (new_eligible) begin
       issue_new  = 1'b1;
       sel.op     = OP_NEW;
       sel.ptr    = window_issue;
