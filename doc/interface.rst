@@ -548,8 +548,9 @@ cell count (cells of accepted packets not yet released).
   cycle in cycles *t* + 6 to *t* + 5 + *N*, and the MSHR is free in cycle
   *t* + 8 + *N*. This holds while the set pipeline serves the MSHR file
   whenever it asks and the table has no error. Every cycle in which the set
-  pipeline serves a TCP write, a pin release, another MSHR or the overflow
-  list, or the record store has no room, adds one cycle. An install that
+  pipeline serves a TCP write, a pin release, a new lookup that has waited
+  three cycles (see Access budget), another MSHR or the overflow list, or the
+  record store has no room, adds one cycle. An install that
   finds every way of its set pinned waits for a pin release in that set and
   asks again, and its three cycles in the set pipeline and the wait are
   added.
@@ -1548,6 +1549,15 @@ the cycles at one packet every 5.4 cycles. A miss reads two bursts of two
 beats from DRAM, and its dirty victim writes a record burst of two beats and
 a tag burst of one. The write-back engine sends each address together with a
 data beat, so an eviction takes three cycles of the write channel.
+
+The set pipeline takes one operation a cycle in this order: TCP write, pin
+release, replay, install, aging visit, reset command, re-entry, new lookup.
+A new lookup that has waited three cycles goes ahead of the MSHR file's
+replays and installs, but not ahead of an overflow replay, and a retry
+starts its wait again. A run of installs and replays therefore delays a new
+lookup by at most three of the cycles that TCP writes and pin releases
+leave, and cannot hold new lookups back and then release them in a burst
+that takes every MSHR.
 
 
 Limits
