@@ -18,19 +18,13 @@ Open faults and ordering costs
 * An entry installed without a job (a dropped pickup) keeps its fresh bit
   until its flow's next job, which then waits once behind the untracked jobs
   queued before it.
-* The large build does not keep up with every packet a miss at the line
-  rate. The set pipeline spends five operations on each such packet (lookup,
-  install, replay, TCP write and pin release), about 93% of its cycles, and
-  new lookups come last in its priority. They wait while a run of installs
-  and replays passes and then come out in a burst that fills all 32 MSHRs.
-  Misses then go to the overflow list, whose replays need every MSHR walk
-  and install to stop, and installs wait whenever the list holds misses and
-  an MSHR is free. Nearly every MSHR then waits to install, and the block
-  does not recover while the load lasts (seen with a monitor of the MSHR
-  states in a run of the test below). ``test_misses.EveryPacketMissesTest``
-  fails in the large build for this reason: 4,096 minimum-size frames
-  offered over 22,020 cycles take 37,611, with 32,505 cycles of ingress
-  stall.
+* Once every MSHR is taken, misses go to the overflow list, and each walk
+  of the list replays all of it while installs wait, so the block falls
+  further behind while misses keep coming. Before new lookups had their turn
+  in the set pipeline, ``test_misses.EveryPacketMissesTest`` reached this
+  state in the large build and stalled ingress for 32,505 cycles. With the
+  turn it peaks at 20 MSHRs and never reaches the list, but a longer DRAM
+  read latency than its 40 cycles was not run.
 
 Verification gaps
 -----------------
