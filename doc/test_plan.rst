@@ -847,11 +847,10 @@ test's own.
      - large
      - ``test_misses.EveryPacketMissesTest``
      - no ingress stall, every frame forwarded, no hit
-     - fails (known failure): the 4,096 60-byte frames, offered over 22,020
-       cycles, took 37,611 cycles with 32,505 of ingress stall, and all were
-       forwarded as misses with no hit, up to 32 misses in flight (mean
-       10.7), 99 cycles a miss. The 1,024 IMIX frames passed with up to 10
-       in flight (mean 3.9)
+     - 4,096 of 4,096 60-byte frames forwarded as misses in the 22,020
+       cycles over which they were offered, with no stall and no hit, up to
+       20 misses in flight (mean 17.8), 96 cycles a miss. 1,024 of 1,024
+       IMIX frames likewise, up to 10 in flight (mean 3.9)
    * - the same
      - small
      - ``test_misses.EveryPacketMissesTest``

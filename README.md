@@ -79,7 +79,7 @@ the host only after its verdict. Alerts leave on a 128-bit stream.
 | 10 Gb/s IMIX, 256 flows (8 backlogged), 200,000 cycles, small build | 1,632 of 1,632 frames forwarded, no ingress stall, 406 misses with up to 4 in flight, engines busy 61% to 70%, queue up to 6, high-water 32 of 512 cells | `make regress` (`test_targets.ImixLineRateTest`) |
 | 30% random-tuple SYNs among established IMIX at line rate | no established flow lost its context or a packet: 3,247 of 3,247 frames forwarded (large), 650 of 650 (small), no restart alert | `make test` (`test_targets.RandomSynLineRateTest`) |
 | minimum-size frames at 50 Gb/s (one every 5.4 cycles) | 0 ingress stall cycles over 1,600 frames (large build) | `make test` (`test_traffic.MinSizeLineRateTest`) |
-| every packet a cache miss at the line rate, 60-byte frames then IMIX, DRAM reads after 40 cycles (target: no ingress stall) | small build: 2,304 60-byte and 512 IMIX frames forwarded with no stall, up to 4 misses in flight (mean 3.5), 95 cycles a miss. Large build: not met, 4,096 60-byte frames offered over 22,020 cycles take 37,611 with 32,505 cycles of ingress stall, up to 32 misses in flight (mean 10.7), 99 cycles a miss; its 1,024 IMIX frames pass with up to 10 in flight | `make test` (`test_misses.EveryPacketMissesTest`) |
+| every packet a cache miss at the line rate, 60-byte frames then IMIX, DRAM reads after 40 cycles | no ingress stall and every frame forwarded as a miss in both builds. Large: 4,096 60-byte frames in 22,020 cycles with up to 20 misses in flight (mean 17.8), 96 cycles a miss, then 1,024 IMIX frames with up to 10 (mean 3.9). Small: 2,304 60-byte frames with up to 4 in flight (mean 3.5), then 512 IMIX frames | `make test` (`test_misses.EveryPacketMissesTest`) |
 | dispatch with 32 backlogged flows at the full ingress rate (large build) | every engine busy 96.8% to 99.4% of the cycles with a direction ready, up to 208 packets queued in the dispatcher | `make test` (`test_load.LoadSpreadTest`) |
 | in-order cached 1,460-byte segment, last beat in to first beat out | 1,534 cycles at the port handshakes (target: payload + 96 = 1,556) | `make test` (`test_targets.CachedLatencyTest`) |
 | table swap of 4,096 states under line-rate traffic, cycles of the pause request | 4,105 with cached IMIX and 4,108 with 30% random-tuple SYNs (large build), no drop and no ingress stall (target: 4,300) | `make test` (`test_swap.SwapPauseCachedTest`, `SwapPauseRandomSynTest`) |
