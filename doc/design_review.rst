@@ -1046,3 +1046,313 @@ plan above carries their fixes.
        added release latency is stated.
      - ``test_ooo_table.release_chain_timing``. The unit synthesis run of
        ndp_disp (known issues).
+
+Review of the age mark of the aging sweep
+------------------------------------------
+
+The age mark (Aging sweep in the specification) was reviewed after its RTL
+had been written, by a reviewer with only the requirements, the
+specification and the earlier review tables, who read no RTL. The
+reviewer's summary of what holds: the spacing argument holds, so a mark
+found by the next marking pass is more than 2^16 ticks old and a way with
+no packet after time *t* is retired by the second marking pass that judges
+it after *t*. A hit in the cycle of a mark, a packet between the bucket read
+and the mark write, a mark racing a miss, a merge, an eviction or a retire
+of another way, the byte-0 mark write against a full tag write, error
+responses, a reset in mid-pass and changes of ``TIME_PRESCALE`` or
+``SWEEP_INTERVAL`` in mid-pass were worked through and hold. The faults
+below were found from the text. The fix column gives the reviewer's
+proposal; unless it says otherwise the fault is open and listed in the known
+issues, and the covered-by column names the test that was written for it
+or the one that is wanted.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 40 8 30 17
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - D48
+     - A marking pass reads bucket *b* in cycle *r*. Way 1 is cached and
+       unpinned and carries the mark of the previous marking pass, so it is
+       judged idle. Its retire waits for a write-back slot, because evictions
+       hold all of them. In cycle *r* + 10 a pure ACK of the flow hits the
+       way, which sets last seen to ``now``, clears the mark and takes a pin.
+       Its verdict releases the pin in *r* + 40. In *r* + 60 a slot frees,
+       and the retire acts. Row D5 makes the set pipeline check only the pin
+       (0) and the key (unchanged) in that cycle, so the entry is invalidated
+       and a zero tag is written. The flow's next segment finds no way and is
+       picked up with a flagged restart or dropped as ``MIDSTREAM``. The
+       specification does not say when the idle test of a cached way is
+       made, and the modulo rule has the same race.
+     - critical
+     - The idle test of a cached way (state, last seen and mark) is made from
+       the on-chip state in the set-pipeline cycle that retires or marks it,
+       with forwarding. The visit takes its write-back slot before that
+       cycle, so the test and the act are one operation. Say so under Aging
+       sweep and in the D5 row.
+     - Unit test of ndp_flow: a marked cached way, write-back slots held busy
+       by the DRAM model, and one hit that comes and goes before a slot
+       frees. The way must stay. A checker assertion that a cached way is
+       retired only if its on-chip last seen and mark make it idle in the
+       acting cycle.
+   * - D49
+     - A flow is evicted with last seen *L*, and marking pass M then marks it
+       in DRAM. Its next segment misses at tick *h*. The fill takes *L* and
+       the mark from DRAM, and the specification sets ``now`` and clears the
+       mark only "at every hit", while the missed segment replays as a miss
+       (counter 7). If no other segment arrives before the next marking
+       visit of the bucket, which can come one cycle after *h*, that visit
+       finds the mark and retires a flow whose segment it has just
+       forwarded. With ``TIMEOUT_EST`` below *h* - *L*, the modulo rule does
+       the same at the next ordinary visit.
+     - critical
+     - Every packet that takes a pin through the lookup, including a replay
+       after a fill or a merge, sets last seen to ``now`` and clears the
+       mark. The text should name replays next to hits.
+     - Unit test: a way marked in DRAM, one segment that refills it, then a
+       marking visit of its bucket at once. The way must stay and its next
+       segment must hit.
+   * - D50
+     - Marking pass M marks a flow in DRAM. A verifiable retransmission of
+       the flow then refills it. The retransmission is rescanned and
+       forwarded, changes no TCP or scan state, and the hit clears the mark
+       on chip. Nothing else arrives, and the entry is later chosen as a
+       victim. Only a dirty victim is written back, and the specification
+       defines dirty only for a merge, so an entry whose record did not
+       change can be taken as clean and dropped without a write. DRAM then
+       keeps the mark and *L*, and the next marking pass retires a flow that
+       forwarded a segment after the mark. Conversely, a mark set on chip on
+       a clean entry is lost at eviction, and that way retires one marking
+       pass later than the stated bound.
+     - critical
+     - State the dirty rule under Context cache. An entry is dirty once its
+       last seen or mark differs from its DRAM tag, or its record has
+       changed. An eviction whose record is unchanged writes the one tag
+       beat alone.
+     - Unit test: a refill by a retransmission alone, an eviction, then a
+       marking pass. The DRAM model's copy of the tag must carry the new last
+       seen and no mark, and the way must stay.
+   * - D51
+     - Software clears ``CTRL.enable``, waits for egress to drain and issues
+       the table clear. A marking visit to bucket 5,000 took its MSHR just
+       before enable fell, and it read way 2 as established, not idle and
+       unmarked. Its mark write (byte 0 holding state 2, mark 1 and last seen
+       [4:0]) waits for a write-back slot and goes out after the clear has
+       written bucket 5,000. Or the two writes are in flight on different IDs
+       and land in either order. The bucket then holds an established way
+       with a zero key that no flow matches. The way is lost until a marking
+       pass retires it (up to 2^16 ticks and three passes), and a fourth flow
+       of the bucket is untracked or takes ``TABLE_FULL`` where the model
+       expects an empty table. Before the change the sweep wrote only zeros,
+       so this race did no harm. An open visit can likewise write through a
+       ``BUCKET_BASE`` that software has just changed. No status bit shows
+       that the sweep is idle.
+     - critical
+     - The table clear writes its first bucket only when no visit is open and
+       every sweep tag write has its response. Add a sweep-busy bit to
+       ``STATUS``, and include it in the "disabled and idle" rule for changes
+       of the bases, the bucket count and the hash key.
+     - A test that issues the clear in the cycle after enable falls, with a
+       marking visit open and its write held back by the DRAM model. Every
+       tag must be zero when ``clear_busy`` falls.
+   * - D52
+     - ``BUCKET_LOG2`` is 18, and the sweep stands at bucket 200,000.
+       Software disables, sets ``BUCKET_LOG2`` to 16, clears the table and
+       enables. Only a reset returns the sweep to bucket 0, so the next visit
+       is bucket 200,000, past the last bucket (65,535). The specification
+       does not say what follows. A sweep that wraps on equality with the
+       last bucket counts on to 262,143. It reads, retires (32 zero bytes)
+       and marks (byte 0) at ``BUCKET_BASE`` + 128 *b* beyond the table,
+       where records or other data can lie, and its pass does not end for
+       196,608 visits.
+     - critical
+     - A table clear returns the sweep to bucket 0 and starts a new pass, as
+       reset does, and the wrap test is "at or past the last bucket".
+     - A test that lowers ``BUCKET_LOG2`` from the largest value to 2 with
+       the sweep past bucket 3, clears and enables. The DRAM model checks
+       that every sweep access falls within the four buckets and that the
+       next visit is bucket 0.
+   * - D53
+     - An established flow loses one segment, and its next three segments
+       are held. Then the sender goes away. ``TIMEOUT_HOLD`` keeps its reset
+       value 16'hFFFF, which never expires, so the held segments pin the
+       cache entry forever. Every visit skips a pinned way, so the dead flow
+       is never retired, whatever the three timeouts. Its held cells (up to
+       220), its out-of-order direction and a way of its set leak with it.
+       Sixty-four such flows fill the out-of-order table of the large build,
+       and every segment to be held is then dropped with ``OOO_TABLE``. Three
+       in one set leave that set a single way. This contradicts "every idle
+       way is retired whatever the values of the timeouts".
+     - critical
+     - Drop the value that never expires. A held direction is freed when its
+       age exceeds ``TIMEOUT_HOLD`` or reaches 2^16 - 1 ticks. Each
+       direction is judged at every tick and latched in a sticky expiry bit,
+       so that a free deferred by a busy entry cannot lose its window to a
+       wrap. Then the sweep retires the way after the hold frees it.
+     - A test with a gap, three held segments and then silence, at the reset
+       value of ``TIMEOUT_HOLD`` and ``TIME_PRESCALE`` = 0. The held cells
+       must return, and counter 58 must count the way within the stated
+       bound.
+   * - D54
+     - ``TIMEOUT_SYN`` is 16'hFFFF. Bucket *b* has two established ways.
+       Way 2 is a dead SYN-only flow, last seen 65,540 ticks ago (modulo age
+       4) and marked by a marking pass after its SYN. Way 3 is a live
+       SYN-only flow held in DRAM alone (evicted as the cache's first
+       victim), whose SYN came 40 ticks ago. A SYN of a new flow takes the
+       older way by modulo age, which is way 3. The live handshake's SYN-ACK
+       then finds no flow and is picked up with a flagged restart or dropped
+       as ``MIDSTREAM``. The dead way stays until the next marking pass.
+     - minor
+     - A SYN-only way that carries the mark counts as older than every
+       unmarked one. Between two ways with the same mark, the modulo age
+       decides. The text should say that "oldest" means this order.
+     - Unit test of ndp_flow with these two ways and the new SYN. Way 2 must
+       be taken.
+   * - D55
+     - ``SWEEP_INTERVAL`` = 1 is stated to be valid. Each visit is requested
+       one cycle after the previous one took its MSHR, so in a lull of
+       misses the sweep takes all 32 MSHRs of the large build. A burst of
+       misses then waits for visits, each at least a two-beat bucket read
+       (about 40 cycles). In a marking pass each visit adds up to four
+       one-beat tag writes, each holding a write-back slot that evictions
+       also need. The access budget counts neither the sweep's reads nor its
+       tag writes, nor its set-pipeline operations, which go ahead of
+       re-entries and new lookups. It gives no lowest interval that keeps the
+       line-rate targets. A marking pass at 1M flows can write 1M beats.
+     - minor
+     - At most one visit is open at a time, or the sweep takes an MSHR only
+       while a quarter of them are free. The mark and retire writes of one
+       beat of the bucket go out as one write with combined strobes. Add the
+       sweep's share to the access budget, and put the interval floor for
+       the targets in the ``SWEEP_INTERVAL`` row.
+     - The 50 Gb/s IMIX target run with ``SWEEP_INTERVAL`` at the stated
+       floor and ``TIME_PRESCALE`` = 0, so that marking passes recur during
+       the run.
+   * - D56
+     - Three gaps in the text. First, a miss of a marked flow held in DRAM
+       alone opens the bucket's MSHR after the visit has ended, while the
+       mark write still waits in its slot. A design that finds merge
+       sources by bucket and way would take a slot that holds byte 0 of a
+       tag and no record. Second, the spacing argument needs every on-chip
+       mark and retire of a visit to be applied before its MSHR frees, and
+       the text does not say so. Third, "a mark write is not counted" can be
+       read to keep a mark write's error response out of counter 56.
+     - minor
+     - State that sweep tag writes are never merge sources (a miss that finds
+       one waits for its response and reads DRAM), that a visit frees its
+       MSHR only after its set-pipeline acts, and that a mark write pulses no
+       ``aged_evt`` but its error response counts in counter 56 like any
+       other write.
+     - Unit test of a miss that follows a marking visit while the DRAM model
+       holds back its mark write. Checker assertions that no visit frees its
+       MSHR with an act pending. The error-response unit test extended to a
+       mark write.
+
+Review of the scanned RST payload
+---------------------------------
+
+The scan of an honoured RST's payload (TCP classes, rule 2) was reviewed
+after its RTL had been written, by a reviewer with only the requirements,
+the specification and the earlier review tables, who read no RTL. No
+forwarded byte goes unscanned, no signature is missed and no ordering rule
+breaks in the cases worked through: a signature completed in the RST's
+data, an RST released from the out-of-order table, the other direction's
+jobs and held segments, retransmissions after the RST, a table swap pause,
+scanning halted, the numbers of a reset match's RSTs and a SYN right after
+the RST. The faults below are open and listed in the known issues. The fix
+column gives the reviewer's proposal and the covered-by column the test
+that is wanted.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 40 8 30 17
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - D60
+     - Client to server is blocked by a block match on segment X. The client then sends an RST at N
+       with one byte of data. The RST is honoured, which closes the flow at classing, and is then
+       dropped with ``BLOCKED``. No RST is generated. The server keeps the connection, and every
+       segment it sends after that takes ``CLOSED`` until its own timeout. The same RST without
+       data would have been forwarded. A drop or block match in the RST's own data has the same
+       result with ``RULE``. In each case the block has closed a flow that neither end knows is
+       closed.
+     - major
+     - When the verdict of an honoured RST drops it (``RULE`` by drop or block, or ``BLOCKED``),
+       ndp_act handles it as a reset verdict. It keeps its reason, sets the reset bit and sends the
+       two RSTs, so the receiver gets an RST at *Sr*. The flow is closed in either case.
+     - Top-level test: for each of drop, block, reset and an earlier block of the direction, an
+       RST with data, checking with tshark that both generated RSTs have the model's numbers, and
+       that a later server segment takes ``CLOSED``.
+   * - D61
+     - An RST with data matches a reset rule (or reaches an engine while scanning is halted). Its
+       verdict releases its pin, and the reset-flow command takes a new pin at its own lookup,
+       which is a separate operation of the set pipeline. The flow has been closed since the RST
+       was classed, so a SYN classed between the two holds the entry's only pin and starts a new
+       connection. The SYN job clears the reset bit and is forwarded. The command then lands and
+       closes the new connection, so the server's SYN-ACK is dropped with ``CLOSED`` and the
+       connection waits for the client's SYN retransmission. Before this change the flow stayed
+       established until the command landed, so the SYN took ``SYN_EST``.
+     - major
+     - The offending job's pin passes to its reset-flow command and is released only when the
+       command's write lands, for every reset verdict. Optionally, no command is sent for a job
+       that closed its own flow, because ndp_tcp already closed it and freed its held segments.
+     - Unit test of the set pipeline with a SYN lookup in each cycle between a reset verdict and its
+       command. Top-level test: a reset match in an RST followed by a SYN within 20 cycles, checking
+       that the new connection survives. Checker rule: the pin count of an entry with a pending
+       reset command never falls to zero.
+   * - D62
+     - The release rules act on "a job of a direction that moved N (an accepted in-order segment
+       with data or FIN...)". An RST with data is in-order data, but it does not move N. Take
+       N = 1,000, held S2 at 1,100 and an RST at 1,000 with 100 bytes. Read as a data job, the RST
+       marks S2 for release while the close frees it with ``CLOSED``. That gives two removals of
+       one head, which is the pin double release of row D8. With 150 bytes, S2 is covered and
+       counted as ``OVERLAP`` instead of ``CLOSED``.
+     - minor
+     - State that an honoured RST covers and marks nothing, and that every held segment of both
+       directions, including those its data overlaps, is freed with ``CLOSED``.
+     - Out-of-order table unit test with an RST at N whose data ends at a held head and one whose
+       data overlaps it. Top-level check of the ``CLOSED`` and ``OVERLAP`` drop counters.
+   * - D63
+     - Rule 2 says that later segments take ``CLOSED`` "or ``RESET_FLOW`` after a reset verdict".
+       Every segment classed after the RST takes ``CLOSED`` from ndp_tcp, because the flow has been
+       closed since classing. ``RESET_FLOW`` applies only to jobs of the other direction that were
+       accepted before the RST and decided after its reset verdict. A model written from the text
+       predicts the wrong reason and drop counters.
+     - minor
+     - Reword rule 2 to give those two cases separately.
+     - Top-level test of a reset match in an RST, with queued reverse jobs and later segments of
+       both directions, comparing reasons and counters 24 and 30 with the model.
+   * - D64
+     - Exempting the RST from the per-flow cap lets an entry hold 256 + 36 = 292 cells (an entry
+       already at the cap, plus a largest-frame RST). That exceeds the 64 KB cap of the
+       requirements, and the Limits section does not state it. Held segments says that the cap is
+       checked when a released segment is accepted, which a released RST is not.
+     - minor
+     - State the bound of 292 cells as a limit. Size the entry's cell count and its checker bound
+       for it, and note the RST exception under Held segments.
+     - Top-level test with an entry at 256 cells and an RST of 36 cells, with the checker's
+       cell-count rule set to 292.
+   * - D65
+     - A forwarded RST with data moves its direction's end to seq + len, but the receiver's next
+       expected sequence stays at seq. Suppose the forwarded RST is lost downstream, and a reverse
+       job queued before it gets a reset match. Then the RST sent to that receiver carries
+       *Ss* = seq + len, so a stack that follows RFC 5961 does not reset on it.
+     - minor
+     - A forwarded honoured RST leaves the end at its job's N, just as it leaves N.
+     - Top-level test of a reverse reset match decided after a forwarded RST with data, checking
+       *Ss*.
+   * - D66
+     - Consider an RST with FIN and no data on a blocked direction. Rule 2 forwards it unscanned,
+       but the blocked rule drops a job with a FIN with ``BLOCKED``. The text gives both outcomes,
+       and the drop would leave the receiver unreset, as in D60.
+     - minor
+     - State that an honoured RST without data is forwarded whatever its FIN and the blocked state.
+     - Blocked-direction test with an RST+FIN without data.

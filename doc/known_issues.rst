@@ -26,6 +26,21 @@ Open faults and ordering costs
   turn it peaks at 20 MSHRs and never reaches the list, but a longer DRAM
   read latency than its 40 cycles was not run.
 
+* An honoured RST with data whose verdict drops it (a drop or block match,
+  or a blocked direction) closes the flow in the block but reaches neither
+  end and sends no RST, so the other end keeps a connection whose segments
+  all take ``CLOSED`` (review row D60).
+* After a reset match in an RST's data, the verdict releases its pin before
+  the reset-flow command takes its own, and the flow has been closed since
+  the RST was classed, so a SYN classed between the two starts a new
+  connection that the command then closes (review row D61).
+* The text does not say that an honoured RST with data covers and marks no
+  held segment (D62), gives ``RESET_FLOW`` where later segments take
+  ``CLOSED`` (D63), lets an entry pass the per-flow cap by the RST's cells
+  without stating it (D64), moves the end of a forwarded RST's direction by
+  its data (D65), and gives two outcomes for an RST with FIN and no data on
+  a blocked direction (D66). No test covers these rows.
+
 Verification gaps
 -----------------
 
