@@ -703,3 +703,68 @@ async def test_sweep_largest_timeout(dut):
     assert bench.marks >= 1, "the way in DRAM alone took no age mark"
     assert bench.aged_events == len(bench.retired)
     bench.check_events()
+
+
+# AGE MARK
+
+VISIT_GAP = 50
+
+def tag_address(bench, bucket, way):
+    return bench.cfg["bucket_base"] + 128 * bucket + 32 * way
+
+
+def plant_mark(bench, bucket, way):
+    """Sets the age mark of a DRAM tag as a marking pass would, leaving the rest as it was."""
+    address = tag_address(bench, bucket, way)
+    beat = bytearray(bench.dram.read(address - address % 64, 64))
+    beat[address % 64] |= 0x04
+    bench.dram.write(address - address % 64, bytes(beat))
+    assert bench.dram_tag(bucket, way)["rsvd"] == 1
+
+
+async def visit(bench, bucket):
+    """One visit of the bucket, with visits spaced widely enough to stop the sweep after it."""
+    set_sweep(bench, VISIT_GAP)
+    await sweep_through(bench, bucket)
+
+
+async def move_sweep_to(bench, bucket):
+    """Runs the first pass, a marking pass, up to the bucket and stops the sweep there."""
+    if bucket:
+        await visit(bench, bucket - 1)
+    assert int(bench.dut.u_flow.u_sweep.bucket_q.value) == bucket
+    assert int(bench.dut.u_flow.u_sweep.marking_q.value) == 1, "not in a marking pass"
+
+
+def entry_of(bench, key):
+    return next(entry for entry, holder in bench.holder.items() if holder == key)
+
+
+@cocotb.test()
+async def test_mark_refill_replay(dut):
+    """A marked flow in DRAM alone refilled by a miss must lose its mark at the replay."""
+    bench = FlowBench(dut, seed=46, bucket_log2=T.SET_W + 1, dram_latency=(4, 20))
+    await bench.start(watchdog_cycles=400000)
+    bucket = bench.rng.randrange(1, 16)
+    await move_sweep_to(bench, bucket)
+    flow = await new_flow_in_state(bench, bucket, FS_ESTABLISHED)
+    await evict_with_pool(bench, bucket)
+    assert not bench.cached(flow.key)
+    plant_mark(bench, bucket, way_of(flow))
+
+    # the refill is counted as a miss, then a marking visit of the bucket at once
+    misses = bench.misses
+    packet = bench.send(flow.key, ACK)
+    await settle(bench, [packet])
+    assert packet.result["status"] == T.LK_HIT
+    assert bench.misses == misses + 1, "the segment did not refill the flow"
+    await visit(bench, bucket)
+    assert int(bench.dut.u_flow.u_sweep.marking_q.value) == 1
+    assert flow.key not in bench.retired, "a flow retired by the mark its refill brought in"
+
+    hits = bench.hits
+    again = bench.send(flow.key, ACK)
+    await settle(bench, [again])
+    assert again.result["status"] == T.LK_HIT and bench.hits == hits + 1, "next segment missed"
+    assert bench.aged_events == 0
+    bench.check_events()
