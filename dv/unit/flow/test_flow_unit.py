@@ -768,3 +768,47 @@ async def test_mark_refill_replay(dut):
     assert again.result["status"] == T.LK_HIT and bench.hits == hits + 1, "next segment missed"
     assert bench.aged_events == 0
     bench.check_events()
+
+
+@cocotb.test()
+async def test_mark_quiet_refill_evict(dut):
+    """A refill by a segment that changes no state, then an eviction, must not leave the DRAM mark."""
+    bench = FlowBench(dut, seed=47, bucket_log2=T.SET_W + 1, dram_latency=(4, 20))
+    await bench.start(watchdog_cycles=400000)
+    bucket = bench.rng.randrange(1, 16)
+    await move_sweep_to(bench, bucket)
+    flow = await new_flow_in_state(bench, bucket, FS_ESTABLISHED)
+    await evict_with_pool(bench, bucket)
+    assert not bench.cached(flow.key)
+    way = way_of(flow)
+    plant_mark(bench, bucket, way)
+    old_seen = bench.dram_tag(bucket, way)["last_seen"]
+
+    # a retransmission: ndp_tcp writes neither the TCP part nor the state
+    bench.auto_serve = False
+    packet = bench.send(flow.key, ACK)
+    await bench.wait_packets([packet])
+    entry = packet.result["entry"]
+    written = []
+    bench.write_tcp(entry, cells=packet.cells, on_taken=lambda _: written.append(1))
+    while not written:
+        await bench.clocks(1)
+    bench.cells[entry] = bench.cells.get(entry, 0) + packet.cells
+    bench.release(entry, packet.cells)
+    await bench.drain()
+    bench.auto_serve = True
+    seen_at = bench.fill_times[entry]
+
+    for _ in range(4):
+        if not bench.cached(flow.key):
+            break
+        await evict_with_pool(bench, bucket)
+    assert not bench.cached(flow.key), "flow not evicted"
+
+    await visit(bench, bucket)
+    assert int(bench.dut.u_flow.u_sweep.marking_q.value) == 1
+    assert flow.key not in bench.retired, "a flow retired by a mark older than its last segment"
+    tag = bench.dram_tag(bucket, way)
+    assert tag["rsvd"] == 0, "the DRAM tag kept the mark after the eviction"
+    assert tag["last_seen"] != old_seen and (tag["last_seen"] - seen_at) % 0x10000 < 200, \
+        f"the DRAM tag kept last seen {tag['last_seen']} (refilled at {seen_at & 0xFFFF})"
