@@ -812,3 +812,64 @@ async def test_mark_quiet_refill_evict(dut):
     assert tag["rsvd"] == 0, "the DRAM tag kept the mark after the eviction"
     assert tag["last_seen"] != old_seen and (tag["last_seen"] - seen_at) % 0x10000 < 200, \
         f"the DRAM tag kept last seen {tag['last_seen']} (refilled at {seen_at & 0xFFFF})"
+
+
+@cocotb.test()
+async def test_retire_waits_slot_hit(dut):
+    """An idle cached way whose retire waits for a write-back slot, and a hit in between."""
+    bench = FlowBench(dut, seed=48, bucket_log2=T.SET_W + 1, dram_latency=(4, 20))
+    await bench.start(watchdog_cycles=400000)
+    bucket = bench.rng.randrange(1, 16)
+    await move_sweep_to(bench, bucket)
+    flow = await new_flow_in_state(bench, bucket, FS_ESTABLISHED)
+    assert bench.cached(flow.key)
+    entry = entry_of(bench, flow.key)
+
+    # dirty flows of other sets, pushed out while DRAM holds every write-back
+    slots = 4 if T.SMALL else 8
+    wb = bench.dut.u_flow.u_wb
+    others = bench.rng.sample(range(16, T.CACHE_SETS), slots // 4)
+    for other in others:
+        for _ in range(4):
+            await new_flow_in_state(bench, other, FS_ESTABLISHED)
+    bench.dram.write_latency = (3000, 3000)
+    pushers = [bench.send(bench.key_for(other + T.CACHE_SETS), SYN) for other in others
+               for _ in range(4)]
+    await bench.wait_packets(pushers)
+    for _ in range(1000):
+        if not int(wb.free_valid.value):
+            break
+        await bench.clocks(1)
+    assert not int(wb.free_valid.value), "write-back slots not all held"
+
+    # the visit judges the way idle by its timeout and waits for a slot
+    set_sweep(bench, 0, est=300)
+    await bench.clocks(400)
+    set_sweep(bench, VISIT_GAP)
+    pointer = bench.dut.u_flow.u_sweep.bucket_q
+    for _ in range(20000):
+        if int(pointer.value) != bucket:
+            break
+        await bench.clocks(1)
+    set_sweep(bench, 0)
+    await bench.clocks(100)
+    assert flow.key not in bench.retired, "retired although no slot was free"
+    assert not int(wb.free_valid.value), "a slot freed before the hit"
+
+    # one hit comes and goes before a slot frees
+    hit = bench.send(flow.key, ACK)
+    await bench.wait_packets([hit])
+    assert hit.result["status"] == T.LK_HIT and hit.result["entry"] == entry
+    for _ in range(500):
+        if not bench.pins.get(entry, 0) and not flow.pending:
+            break
+        await bench.clocks(1)
+    during = not int(wb.free_valid.value) and not bench.pins.get(entry, 0)
+    dut._log.info(f"hit came and went while every slot was held: {during}")
+    bench.dram.write_latency = (4, 20)
+    await bench.drain()
+    await bench.clocks(500)
+    assert flow.key not in bench.retired, "a flow retired after a hit"
+    again = bench.send(flow.key, ACK)
+    await settle(bench, [again])
+    assert again.result["status"] == T.LK_HIT
