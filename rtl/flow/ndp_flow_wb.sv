@@ -291,7 +291,10 @@ module ndp_flow_wb
   assign step = engine_q != E_IDLE && (aw_done_q || aw_fire) && (w_done_q || w_fire);
   assign engine_free = engine_q == E_IDLE || (step && engine_q inside {E_TAG, E_CLEAR1});
   assign start_send = engine_free && send_any && !merge_re;
+  // The first bucket waits until every slot's write is answered, because a
+  // write on a slot's ID could otherwise land after the clear's own.
   assign start_clear = engine_free && !send_any && clear_active_q && unit_idle &&
+                       (clear_index_q != '0 || !(|view.pending)) &&
                        clear_index_q != clear_total &&
                        clear_out_q != 5'(CLEAR_OUTSTANDING);
 
