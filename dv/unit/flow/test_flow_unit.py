@@ -873,3 +873,64 @@ async def test_retire_waits_slot_hit(dut):
     again = bench.send(flow.key, ACK)
     await settle(bench, [again])
     assert again.result["status"] == T.LK_HIT
+
+
+@cocotb.test()
+async def test_clear_open_mark_visit(dut):
+    """A table clear issued while a marking visit is open leaves no tag that is not free."""
+    bench = FlowBench(dut, seed=49, bucket_log2=T.SET_W + 1, dram_latency=(4, 20))
+    await bench.start(watchdog_cycles=400000)
+    bucket = bench.rng.randrange(1, 16)
+    await move_sweep_to(bench, bucket)
+    flow = await new_flow_in_state(bench, bucket, FS_ESTABLISHED)
+    await evict_with_pool(bench, bucket)
+    assert not bench.cached(flow.key)
+    address = tag_address(bench, bucket, way_of(flow))
+
+    # the visit's mark write is held by DRAM, the clear's own writes are not
+    writes = []
+    bench.dram.on_write = lambda at, data: writes.append((bench.cycles.now, at, data))
+    bench.dram.write_latency = (3000, 3000)
+    set_sweep(bench, VISIT_GAP)
+    pointer = bench.dut.u_flow.u_sweep.bucket_q
+    for _ in range(20000):
+        if int(pointer.value) != bucket:
+            break
+        await bench.clocks(1)
+    bench.cfg["enable"] = 0
+    set_sweep(bench, 0)
+    await bench.clocks(1)
+    bench.dut.clear_start.value = 1
+    await bench.clocks(1)
+    bench.dut.clear_start.value = 0
+    for _ in range(2000):
+        if any(low <= address < high and strobes is not None
+               for low, high, _, _, strobes in bench.dram.in_flight_writes):
+            break
+        await bench.clocks(1)
+    bench.dram.write_latency = (4, 20)
+    await bench.clocks(5)
+    for _ in range(200000):
+        if not int(bench.dut.clear_busy.value):
+            break
+        await bench.clocks(1)
+    assert not int(bench.dut.clear_busy.value), "clear_busy stuck"
+
+    def dirty_tags():
+        found = []
+        for index in range(1 << bench.cfg["bucket_log2"]):
+            base = bench.cfg["bucket_base"] + 128 * index
+            for way in range(4):
+                tag = bench.dram.read(base + 64 * (way // 2), 64)[32 * (way % 2):32 * (way % 2) + 32]
+                if any(tag):
+                    found.append((index, way, tag[0]))
+        return found
+    left = dirty_tags()
+    assert not left, f"tags not free when clear_busy fell: {left}"
+    for _ in range(10000):
+        if bench.dram.quiet:
+            break
+        await bench.clocks(1)
+    left = dirty_tags()
+    late = [(time, hex(at)) for time, at, data in writes if any(word != bytes(64) for word, _ in data)]
+    assert not left, f"tags not free after the writes landed: {left}, non-zero writes {late}"
