@@ -703,3 +703,234 @@ async def test_sweep_largest_timeout(dut):
     assert bench.marks >= 1, "the way in DRAM alone took no age mark"
     assert bench.aged_events == len(bench.retired)
     bench.check_events()
+
+
+# AGE MARK
+
+VISIT_GAP = 50
+
+def tag_address(bench, bucket, way):
+    return bench.cfg["bucket_base"] + 128 * bucket + 32 * way
+
+
+def plant_mark(bench, bucket, way):
+    """Sets the age mark of a DRAM tag as a marking pass would, leaving the rest as it was."""
+    address = tag_address(bench, bucket, way)
+    beat = bytearray(bench.dram.read(address - address % 64, 64))
+    beat[address % 64] |= 0x04
+    bench.dram.write(address - address % 64, bytes(beat))
+    assert bench.dram_tag(bucket, way)["rsvd"] == 1
+
+
+async def visit(bench, bucket):
+    """One visit of the bucket, with visits spaced widely enough to stop the sweep after it."""
+    set_sweep(bench, VISIT_GAP)
+    await sweep_through(bench, bucket)
+
+
+async def move_sweep_to(bench, bucket):
+    """Runs the first pass, a marking pass, up to the bucket and stops the sweep there."""
+    if bucket:
+        await visit(bench, bucket - 1)
+    assert int(bench.dut.u_flow.u_sweep.bucket_q.value) == bucket
+    assert int(bench.dut.u_flow.u_sweep.marking_q.value) == 1, "not in a marking pass"
+
+
+def entry_of(bench, key):
+    return next(entry for entry, holder in bench.holder.items() if holder == key)
+
+
+@cocotb.test()
+async def test_mark_refill_replay(dut):
+    """A marked flow in DRAM alone refilled by a miss must lose its mark at the replay."""
+    bench = FlowBench(dut, seed=46, bucket_log2=T.SET_W + 1, dram_latency=(4, 20))
+    await bench.start(watchdog_cycles=400000)
+    bucket = bench.rng.randrange(1, 16)
+    await move_sweep_to(bench, bucket)
+    flow = await new_flow_in_state(bench, bucket, FS_ESTABLISHED)
+    await evict_with_pool(bench, bucket)
+    assert not bench.cached(flow.key)
+    plant_mark(bench, bucket, way_of(flow))
+
+    # the refill is counted as a miss, then a marking visit of the bucket at once
+    misses = bench.misses
+    packet = bench.send(flow.key, ACK)
+    await settle(bench, [packet])
+    assert packet.result["status"] == T.LK_HIT
+    assert bench.misses == misses + 1, "the segment did not refill the flow"
+    await visit(bench, bucket)
+    assert int(bench.dut.u_flow.u_sweep.marking_q.value) == 1
+    assert flow.key not in bench.retired, "a flow retired by the mark its refill brought in"
+
+    hits = bench.hits
+    again = bench.send(flow.key, ACK)
+    await settle(bench, [again])
+    assert again.result["status"] == T.LK_HIT and bench.hits == hits + 1, "next segment missed"
+    assert bench.aged_events == 0
+    bench.check_events()
+
+
+@cocotb.test()
+async def test_mark_quiet_refill_evict(dut):
+    """A refill by a segment that changes no state, then an eviction, must not leave the DRAM mark."""
+    bench = FlowBench(dut, seed=47, bucket_log2=T.SET_W + 1, dram_latency=(4, 20))
+    await bench.start(watchdog_cycles=400000)
+    bucket = bench.rng.randrange(1, 16)
+    await move_sweep_to(bench, bucket)
+    flow = await new_flow_in_state(bench, bucket, FS_ESTABLISHED)
+    await evict_with_pool(bench, bucket)
+    assert not bench.cached(flow.key)
+    way = way_of(flow)
+    plant_mark(bench, bucket, way)
+    old_seen = bench.dram_tag(bucket, way)["last_seen"]
+
+    # a retransmission: ndp_tcp writes neither the TCP part nor the state
+    bench.auto_serve = False
+    packet = bench.send(flow.key, ACK)
+    await bench.wait_packets([packet])
+    entry = packet.result["entry"]
+    written = []
+    bench.write_tcp(entry, cells=packet.cells, on_taken=lambda _: written.append(1))
+    while not written:
+        await bench.clocks(1)
+    bench.cells[entry] = bench.cells.get(entry, 0) + packet.cells
+    bench.release(entry, packet.cells)
+    await bench.drain()
+    bench.auto_serve = True
+    seen_at = bench.fill_times[entry]
+
+    for _ in range(4):
+        if not bench.cached(flow.key):
+            break
+        await evict_with_pool(bench, bucket)
+    assert not bench.cached(flow.key), "flow not evicted"
+
+    await visit(bench, bucket)
+    assert int(bench.dut.u_flow.u_sweep.marking_q.value) == 1
+    assert flow.key not in bench.retired, "a flow retired by a mark older than its last segment"
+    tag = bench.dram_tag(bucket, way)
+    assert tag["rsvd"] == 0, "the DRAM tag kept the mark after the eviction"
+    assert tag["last_seen"] != old_seen and (tag["last_seen"] - seen_at) % 0x10000 < 200, \
+        f"the DRAM tag kept last seen {tag['last_seen']} (refilled at {seen_at & 0xFFFF})"
+
+
+@cocotb.test()
+async def test_retire_waits_slot_hit(dut):
+    """An idle cached way whose retire waits for a write-back slot, and a hit in between."""
+    bench = FlowBench(dut, seed=48, bucket_log2=T.SET_W + 1, dram_latency=(4, 20))
+    await bench.start(watchdog_cycles=400000)
+    bucket = bench.rng.randrange(1, 16)
+    await move_sweep_to(bench, bucket)
+    flow = await new_flow_in_state(bench, bucket, FS_ESTABLISHED)
+    assert bench.cached(flow.key)
+    entry = entry_of(bench, flow.key)
+
+    # dirty flows of other sets, pushed out while DRAM holds every write-back
+    slots = 4 if T.SMALL else 8
+    wb = bench.dut.u_flow.u_wb
+    others = bench.rng.sample(range(16, T.CACHE_SETS), slots // 4)
+    for other in others:
+        for _ in range(4):
+            await new_flow_in_state(bench, other, FS_ESTABLISHED)
+    bench.dram.write_latency = (3000, 3000)
+    pushers = [bench.send(bench.key_for(other + T.CACHE_SETS), SYN) for other in others
+               for _ in range(4)]
+    await bench.wait_packets(pushers)
+    for _ in range(1000):
+        if not int(wb.free_valid.value):
+            break
+        await bench.clocks(1)
+    assert not int(wb.free_valid.value), "write-back slots not all held"
+
+    # the visit judges the way idle by its timeout and waits for a slot
+    set_sweep(bench, 0, est=300)
+    await bench.clocks(400)
+    set_sweep(bench, VISIT_GAP)
+    pointer = bench.dut.u_flow.u_sweep.bucket_q
+    for _ in range(20000):
+        if int(pointer.value) != bucket:
+            break
+        await bench.clocks(1)
+    set_sweep(bench, 0)
+    await bench.clocks(100)
+    assert flow.key not in bench.retired, "retired although no slot was free"
+    assert not int(wb.free_valid.value), "a slot freed before the hit"
+
+    # one hit comes and goes before a slot frees
+    hit = bench.send(flow.key, ACK)
+    await bench.wait_packets([hit])
+    assert hit.result["status"] == T.LK_HIT and hit.result["entry"] == entry
+    for _ in range(500):
+        if not bench.pins.get(entry, 0) and not flow.pending:
+            break
+        await bench.clocks(1)
+    during = not int(wb.free_valid.value) and not bench.pins.get(entry, 0)
+    dut._log.info(f"hit came and went while every slot was held: {during}")
+    bench.dram.write_latency = (4, 20)
+    await bench.drain()
+    await bench.clocks(500)
+    assert flow.key not in bench.retired, "a flow retired after a hit"
+    again = bench.send(flow.key, ACK)
+    await settle(bench, [again])
+    assert again.result["status"] == T.LK_HIT
+
+
+@cocotb.test()
+async def test_clear_open_mark_visit(dut):
+    """A table clear issued while a marking visit is open leaves no tag that is not free."""
+    bench = FlowBench(dut, seed=49, bucket_log2=T.SET_W + 1, dram_latency=(4, 20))
+    await bench.start(watchdog_cycles=400000)
+    bucket = bench.rng.randrange(1, 16)
+    await move_sweep_to(bench, bucket)
+    flow = await new_flow_in_state(bench, bucket, FS_ESTABLISHED)
+    await evict_with_pool(bench, bucket)
+    assert not bench.cached(flow.key)
+    address = tag_address(bench, bucket, way_of(flow))
+
+    # the visit's mark write is held by DRAM, the clear's own writes are not
+    writes = []
+    bench.dram.on_write = lambda at, data: writes.append((bench.cycles.now, at, data))
+    bench.dram.write_latency = (3000, 3000)
+    set_sweep(bench, VISIT_GAP)
+    pointer = bench.dut.u_flow.u_sweep.bucket_q
+    for _ in range(20000):
+        if int(pointer.value) != bucket:
+            break
+        await bench.clocks(1)
+    bench.cfg["enable"] = 0
+    set_sweep(bench, 0)
+    await bench.clocks(1)
+    bench.dut.clear_start.value = 1
+    await bench.clocks(1)
+    bench.dut.clear_start.value = 0
+    for _ in range(2000):
+        if any(low <= address < high and strobes is not None
+               for low, high, _, _, strobes in bench.dram.in_flight_writes):
+            break
+        await bench.clocks(1)
+    bench.dram.write_latency = (4, 20)
+    await bench.clocks(5)
+    for _ in range(200000):
+        if not int(bench.dut.clear_busy.value):
+            break
+        await bench.clocks(1)
+    assert not int(bench.dut.clear_busy.value), "clear_busy stuck"
+
+    def dirty_tags():
+        found = []
+        for index in range(1 << bench.cfg["bucket_log2"]):
+            base = bench.cfg["bucket_base"] + 128 * index
+            for way in range(4):
+                tag = bench.dram.read(base + 64 * (way // 2), 64)[32 * (way % 2):32 * (way % 2) + 32]
+                if any(tag):
+                    found.append((index, way, tag[0]))
+        return found
+    left = dirty_tags()
+    assert not left, f"tags not free when clear_busy fell: {left}"
+    for _ in range(10000):
+        if bench.dram.quiet:
+            break
+        await bench.clocks(1)
+    left = dirty_tags()
+    late = [(time, hex(at)) for time, at, data in writes if any(word != bytes(64) for word, _ in data)]
+    assert not left, f"tags not free after the writes landed: {left}, non-zero writes {late}"
