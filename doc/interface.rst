@@ -670,9 +670,12 @@ values of the timeouts, ``SWEEP_INTERVAL`` (other than 0),
   alone (state, age mark and last seen [4:0], as read, with the mark set).
   A way that already carries the mark is not written.
 * The age mark is cleared wherever the last-seen time is set to ``now`` (a
-  new flow and every hit), and it goes with the last-seen time on a fill
-  from DRAM, a merge and a write-back. A new flow's tag and a table clear
-  leave it clear.
+  new flow, every hit and the replay of a packet after its fill or merge),
+  and it goes with the last-seen time on a fill from DRAM, a merge and a
+  write-back. A new flow's tag and a table clear leave it clear. A table
+  clear writes its first bucket only once every write-back and sweep tag
+  write already issued has its response, so none of them can land after
+  the clear's own write of its bucket (review row D51).
 * A mark found by a later marking pass was set at least 2^16 ticks before,
   by a pass that judged the way after its last packet, so the way has been
   idle longer than any timeout. A way that sees no packet after time *t* is
