@@ -1089,16 +1089,12 @@ or the one that is wanted.
        specification does not say when the idle test of a cached way is
        made, and the modulo rule has the same race.
      - critical
-     - The idle test of a cached way (state, last seen and mark) is made from
+     - Holds in the RTL, which judges a cached way from its on-chip state in the cycle that retires it. Proposed text: The idle test of a cached way (state, last seen and mark) is made from
        the on-chip state in the set-pipeline cycle that retires or marks it,
        with forwarding. The visit takes its write-back slot before that
        cycle, so the test and the act are one operation. Say so under Aging
        sweep and in the D5 row.
-     - Unit test of ndp_flow: a marked cached way, write-back slots held busy
-       by the DRAM model, and one hit that comes and goes before a slot
-       frees. The way must stay. A checker assertion that a cached way is
-       retired only if its on-chip last seen and mark make it idle in the
-       acting cycle.
+     - ``test_flow_unit.test_retire_waits_slot_hit`` (passes; run with a timeout, not with the mark)
    * - D49
      - A flow is evicted with last seen *L*, and marking pass M then marks it
        in DRAM. Its next segment misses at tick *h*. The fill takes *L* and
@@ -1110,12 +1106,10 @@ or the one that is wanted.
        forwarded. With ``TIMEOUT_EST`` below *h* - *L*, the modulo rule does
        the same at the next ordinary visit.
      - critical
-     - Every packet that takes a pin through the lookup, including a replay
+     - Holds in the RTL: the replay after a fill or merge sets last seen to ``now`` and clears the mark, and the specification now says so. Every packet that takes a pin through the lookup, including a replay
        after a fill or a merge, sets last seen to ``now`` and clears the
        mark. The text should name replays next to hits.
-     - Unit test: a way marked in DRAM, one segment that refills it, then a
-       marking visit of its bucket at once. The way must stay and its next
-       segment must hit.
+     - ``test_flow_unit.test_mark_refill_replay`` (passes)
    * - D50
      - Marking pass M marks a flow in DRAM. A verifiable retransmission of
        the flow then refills it. The retransmission is rescanned and
@@ -1129,13 +1123,11 @@ or the one that is wanted.
        a clean entry is lost at eviction, and that way retires one marking
        pass later than the stated bound.
      - critical
-     - State the dirty rule under Context cache. An entry is dirty once its
+     - Open: a hit that changes only last seen and the mark leaves the entry clean. Proposed: State the dirty rule under Context cache. An entry is dirty once its
        last seen or mark differs from its DRAM tag, or its record has
        changed. An eviction whose record is unchanged writes the one tag
        beat alone.
-     - Unit test: a refill by a retransmission alone, an eviction, then a
-       marking pass. The DRAM model's copy of the tag must carry the new last
-       seen and no mark, and the way must stay.
+     - ``test_flow_unit.test_mark_quiet_refill_evict`` (fails, a known failure)
    * - D51
      - Software clears ``CTRL.enable``, waits for egress to drain and issues
        the table clear. A marking visit to bucket 5,000 took its MSHR just
@@ -1152,13 +1144,11 @@ or the one that is wanted.
        ``BUCKET_BASE`` that software has just changed. No status bit shows
        that the sweep is idle.
      - critical
-     - The table clear writes its first bucket only when no visit is open and
+     - Fixed in part: the table clear writes its first bucket only once every write-back slot has its response. No sweep-busy bit was added, and a ``BUCKET_BASE`` change with a visit open is not guarded. Proposed: The table clear writes its first bucket only when no visit is open and
        every sweep tag write has its response. Add a sweep-busy bit to
        ``STATUS``, and include it in the "disabled and idle" rule for changes
        of the bases, the bucket count and the hash key.
-     - A test that issues the clear in the cycle after enable falls, with a
-       marking visit open and its write held back by the DRAM model. Every
-       tag must be zero when ``clear_busy`` falls.
+     - ``test_flow_unit.test_clear_open_mark_visit`` (failed before the fix, passes)
    * - D52
      - ``BUCKET_LOG2`` is 18, and the sweep stands at bucket 200,000.
        Software disables, sets ``BUCKET_LOG2`` to 16, clears the table and

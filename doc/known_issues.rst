@@ -26,6 +26,25 @@ Open faults and ordering costs
   turn it peaks at 20 MSHRs and never reaches the list, but a longer DRAM
   read latency than its 40 cycles was not run.
 
+* A flow refilled by a segment that changes no state (a verifiable
+  retransmission, say) and then evicted is evicted clean, so DRAM keeps its
+  old age mark and the next marking visit retires the live flow
+  (``test_flow_unit.test_mark_quiet_refill_evict`` fails, review row D50).
+  A mark set on chip on a clean entry is lost at eviction in the same way.
+* A table clear no longer lands under a sweep tag write, but no ``STATUS``
+  bit shows that the sweep is idle, and a ``BUCKET_BASE`` change with a
+  visit open is not guarded (review row D51).
+* Only a reset returns the sweep to bucket 0, so after ``BUCKET_LOG2`` is
+  lowered and the table cleared its next visits can fall past the last
+  bucket (review row D52). No test runs it.
+* At its reset value ``TIMEOUT_HOLD`` never expires, so a dead flow with
+  held segments stays pinned and the sweep never retires it (review row
+  D53).
+* A SYN takes over the oldest SYN-only way by modulo age alone, so a live
+  half-open flow can go before a marked dead one (D54). The access budget
+  does not count the sweep's reads, tag writes and set-pipeline operations
+  and gives no lowest ``SWEEP_INTERVAL`` for the line-rate targets (D55).
+  Rows D48, D49 and D56 hold in the RTL or are gaps of the text only.
 * An honoured RST with data whose verdict drops it (a drop or block match,
   or a blocked direction) closes the flow in the block but reaches neither
   end and sends no RST, so the other end keeps a connection whose segments
