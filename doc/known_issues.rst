@@ -44,7 +44,8 @@ Open faults and ordering costs
   half-open flow can go before a marked dead one (D54). The access budget
   does not count the sweep's reads, tag writes and set-pipeline operations
   and gives no lowest ``SWEEP_INTERVAL`` for the line-rate targets (D55).
-  Rows D48, D49 and D56 hold in the RTL or are gaps of the text only.
+  Rows D48 and D49 hold in the RTL (their tests pass). Row D56 names gaps
+  of the text, which were not checked against the RTL.
 * An honoured RST with data whose verdict drops it (a drop or block match,
   or a blocked direction) closes the flow in the block but reaches neither
   end and sends no RST, so the other end keeps a connection whose segments
