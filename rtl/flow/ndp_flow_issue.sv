@@ -173,12 +173,7 @@ module ndp_flow_issue
       sel.set   = pin_data.entry[ENTRY_W-1:2];
       sel.way   = pin_data.entry[1:0];
     end else if (new_first) begin
-      issue_new  = 1'b1;
-      sel.op     = OP_NEW;
-      sel.ptr    = window_issue;
-      sel.desc   = window_desc[window_issue[1:0]];
-      sel.bucket = sel_bucket;
-      sel.set    = sel_bucket[SET_W-1:0];
+      issue_new = 1'b1;
     end else if (replay_valid && sel_producer) begin
       replay_grant = 1'b1;
       sel.op       = OP_REPLAY;
@@ -209,7 +204,11 @@ module ndp_flow_issue
       sel.set       = reentry_data.entry[ENTRY_W-1:2];
       sel.way       = reentry_data.entry[1:0];
     end else if (new_eligible) begin
-      issue_new  = 1'b1;
+      issue_new = 1'b1;
+    end
+
+    // NEW LOOKUP FIELDS
+    if (issue_new) begin
       sel.op     = OP_NEW;
       sel.ptr    = window_issue;
       sel.desc   = window_desc[window_issue[1:0]];

@@ -740,16 +740,23 @@ def entry_of(bench, key):
     return next(entry for entry, holder in bench.holder.items() if holder == key)
 
 
-@cocotb.test()
-async def test_mark_refill_replay(dut):
-    """A marked flow in DRAM alone refilled by a miss must lose its mark at the replay."""
-    bench = FlowBench(dut, seed=46, bucket_log2=T.SET_W + 1, dram_latency=(4, 20))
+async def flow_at_sweep(dut, seed, evicted=True):
+    """A bench whose sweep stands at a random bucket that holds one established flow."""
+    bench = FlowBench(dut, seed=seed, bucket_log2=T.SET_W + 1, dram_latency=(4, 20))
     await bench.start(watchdog_cycles=400000)
     bucket = bench.rng.randrange(1, 16)
     await move_sweep_to(bench, bucket)
     flow = await new_flow_in_state(bench, bucket, FS_ESTABLISHED)
-    await evict_with_pool(bench, bucket)
-    assert not bench.cached(flow.key)
+    if evicted:
+        await evict_with_pool(bench, bucket)
+        assert not bench.cached(flow.key)
+    return bench, bucket, flow
+
+
+@cocotb.test()
+async def test_mark_refill_replay(dut):
+    """A marked flow in DRAM alone refilled by a miss must lose its mark at the replay."""
+    bench, bucket, flow = await flow_at_sweep(dut, 46)
     plant_mark(bench, bucket, way_of(flow))
 
     # the refill is counted as a miss, then a marking visit of the bucket at once
@@ -773,13 +780,7 @@ async def test_mark_refill_replay(dut):
 @cocotb.test()
 async def test_mark_quiet_refill_evict(dut):
     """A refill by a segment that changes no state, then an eviction, must not leave the DRAM mark."""
-    bench = FlowBench(dut, seed=47, bucket_log2=T.SET_W + 1, dram_latency=(4, 20))
-    await bench.start(watchdog_cycles=400000)
-    bucket = bench.rng.randrange(1, 16)
-    await move_sweep_to(bench, bucket)
-    flow = await new_flow_in_state(bench, bucket, FS_ESTABLISHED)
-    await evict_with_pool(bench, bucket)
-    assert not bench.cached(flow.key)
+    bench, bucket, flow = await flow_at_sweep(dut, 47)
     way = way_of(flow)
     plant_mark(bench, bucket, way)
     old_seen = bench.dram_tag(bucket, way)["last_seen"]
@@ -817,11 +818,7 @@ async def test_mark_quiet_refill_evict(dut):
 @cocotb.test()
 async def test_retire_waits_slot_hit(dut):
     """An idle cached way whose retire waits for a write-back slot, and a hit in between."""
-    bench = FlowBench(dut, seed=48, bucket_log2=T.SET_W + 1, dram_latency=(4, 20))
-    await bench.start(watchdog_cycles=400000)
-    bucket = bench.rng.randrange(1, 16)
-    await move_sweep_to(bench, bucket)
-    flow = await new_flow_in_state(bench, bucket, FS_ESTABLISHED)
+    bench, bucket, flow = await flow_at_sweep(dut, 48, evicted=False)
     assert bench.cached(flow.key)
     entry = entry_of(bench, flow.key)
 
@@ -878,13 +875,7 @@ async def test_retire_waits_slot_hit(dut):
 @cocotb.test()
 async def test_clear_open_mark_visit(dut):
     """A table clear issued while a marking visit is open leaves no tag that is not free."""
-    bench = FlowBench(dut, seed=49, bucket_log2=T.SET_W + 1, dram_latency=(4, 20))
-    await bench.start(watchdog_cycles=400000)
-    bucket = bench.rng.randrange(1, 16)
-    await move_sweep_to(bench, bucket)
-    flow = await new_flow_in_state(bench, bucket, FS_ESTABLISHED)
-    await evict_with_pool(bench, bucket)
-    assert not bench.cached(flow.key)
+    bench, bucket, flow = await flow_at_sweep(dut, 49)
     address = tag_address(bench, bucket, way_of(flow))
 
     # the visit's mark write is held by DRAM, the clear's own writes are not
