@@ -534,6 +534,14 @@ def set_sweep(bench, interval, **timeouts):
     bench.dut.cfg.value = T.CFG.pack(bench.cfg)
 
 
+async def sweep_leaves(bench, bucket, limit=20000):
+    pointer = bench.dut.u_flow.u_sweep.bucket_q
+    for _ in range(limit):
+        if int(pointer.value) != bucket:
+            break
+        await bench.clocks(1)
+
+
 async def sweep_through(bench, bucket, limit=200000):
     """Lets the sweep visit the bucket, then stops it and waits for its writes to land."""
     interval = bench.cfg["sweep_interval"]
@@ -543,10 +551,7 @@ async def sweep_through(bench, bucket, limit=200000):
         if int(pointer.value) == bucket:
             break
         await bench.clocks(1)
-    for _ in range(limit):
-        if int(pointer.value) != bucket:
-            break
-        await bench.clocks(1)
+    await sweep_leaves(bench, bucket, limit)
     set_sweep(bench, 0)
     await bench.clocks(300)
     await bench.drain()
@@ -843,11 +848,7 @@ async def test_retire_waits_slot_hit(dut):
     set_sweep(bench, 0, est=300)
     await bench.clocks(400)
     set_sweep(bench, VISIT_GAP)
-    pointer = bench.dut.u_flow.u_sweep.bucket_q
-    for _ in range(20000):
-        if int(pointer.value) != bucket:
-            break
-        await bench.clocks(1)
+    await sweep_leaves(bench, bucket)
     set_sweep(bench, 0)
     await bench.clocks(100)
     assert flow.key not in bench.retired, "retired although no slot was free"
@@ -883,11 +884,7 @@ async def test_clear_open_mark_visit(dut):
     bench.dram.on_write = lambda at, data: writes.append((bench.cycles.now, at, data))
     bench.dram.write_latency = (3000, 3000)
     set_sweep(bench, VISIT_GAP)
-    pointer = bench.dut.u_flow.u_sweep.bucket_q
-    for _ in range(20000):
-        if int(pointer.value) != bucket:
-            break
-        await bench.clocks(1)
+    await sweep_leaves(bench, bucket)
     bench.cfg["enable"] = 0
     set_sweep(bench, 0)
     await bench.clocks(1)
