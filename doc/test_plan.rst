@@ -887,7 +887,12 @@ Unit tests
        timeouts, a cached way, skipping a pinned way, and meeting misses of
        the bucket it visits, and at timeouts of 16'hFFFF retiring a way in
        DRAM and idle cached ways by their age marks while a way with a hit
-       every 4,096 ticks stays
+       every 4,096 ticks stays; the age mark's review rows as directed
+       tests: a marked flow refilled from DRAM keeps its flow after a
+       marking visit (D49), a flow refilled by a segment that changes no
+       state keeps it after eviction (D50, a known failure), a hit between
+       an idle verdict and its retire keeps the flow (D48) and a table clear
+       issued with a marking visit open leaves every tag free (D51)
    * - ``dv/unit/scan``
      - the DFA loop byte by byte across packets against a Python DFA, match
        lists and actions, CRC-32C records, blocked directions, generation
