@@ -192,23 +192,18 @@ Verification gaps
 CI time
 -------
 
-* ``.ci/run`` took 1,981 s (33 min) on 8 cores with no other load, above
-  the half-hour aim, after two attempts at cutting it (parallel targets and
-  one build of each model, then one instrumented test run for test and
-  coverage, builds on the jobserver, the longest tests first and optimized
-  mutant builds). The test target set the time. On a 2-core machine the
-  run is estimated at about 100 minutes, not measured.
-* The proofs of ``make formal`` take about 515 s of CPU in all, against
-  about 280 s before the owner proof went to depth 39 (about 220 s) and
-  gained its cover run (about 56 s). On 2 cores that adds about two
-  minutes to the target.
-* About half of each test's wall time is Python scheduling in the testbench
-  (per-cycle coroutines, and the DRAM model's handling of the table clear's
-  bucket writes).
-* ``test_targets.ImixLineRateTest`` (678 s) and
-  ``test_races.SweepRetireRaceTest`` (652 s) take about 11 minutes each in
-  the large build with the coverage counters, which slow the tests by 14%
-  to 55%.
+* Seven long tests run only in ``make regress``, outside CI, because CI
+  must finish within 75 minutes on two cores: the 200,000-cycle IMIX target
+  of both builds and the large build's runs of
+  ``test_races.SweepRetireRaceTest``, ``test_retrans.LongFlightTest`` and
+  the three ``test_fresh_order`` tests (their small-build runs stay in CI).
+  ``dv/tests/regress_only.txt`` gives each one's reason, and their lines and
+  cover points do not count towards ``make coverage``.
+* ``.ci/run`` took 2,517 s (42 min) on two cores (commit 40d424b) and
+  621 s (10 min) on eight. The two-core run was made before the last flow unit tests
+  were added.
+* The models give the tests write access to the top level's ports only, so
+  a test cannot force an internal signal.
 
 Layout and equivalence
 ----------------------

@@ -83,7 +83,7 @@ the host only after its verdict. Alerts leave on a 128-bit stream.
 | dispatch with 32 backlogged flows at the full ingress rate (large build) | every engine busy 96.8% to 99.4% of the cycles with a direction ready, up to 208 packets queued in the dispatcher | `make test` (`test_load.LoadSpreadTest`) |
 | in-order cached 1,460-byte segment, last beat in to first beat out | 1,534 cycles at the port handshakes (target: payload + 96 = 1,556) | `make test` (`test_targets.CachedLatencyTest`) |
 | table swap of 4,096 states under line-rate traffic, cycles of the pause request | 4,105 with cached IMIX and 4,108 with 30% random-tuple SYNs (large build), no drop and no ingress stall (target: 4,300) | `make test` (`test_swap.SwapPauseCachedTest`, `SwapPauseRandomSynTest`) |
-| line and branch coverage of the design RTL, both builds merged | 98.9% of lines, 97.9% of branches, every unit over 90%, ten of ten cover properties hit, no exclusion | `make coverage` |
+| line and branch coverage of the design RTL, both builds merged, CI's test set | 99.0% of lines, 98.2% of branches, every unit over 90%, every cover property hit, no exclusion | `make coverage` |
 | formal proofs at small sizes | eight proofs pass: packet-buffer cells (4) and the miss bound unbounded by k-induction, the dispatcher's one engine a direction bounded at depth 39 on 2 cells (a second service period) and its arrival order at depth 23 on 4 cells, each with a cover run of what its depth reaches, the out-of-order release order and the cache pins bounded at depth 7; their SVA passes on the simulator of `tools/` in one top-level test | `make formal` |
 | one-line faults of the mutant table | 34 of 38 rows killed by their test (M40 by the owner proof failing on its copy), M31 proved equivalent, M23 and M37 waived, M28 not killed (a known survivor); 24.0 CPU minutes at four jobs, of which 5.4 for the unmutated models | `make mutants` |
 | layout of ndp_tcp (large build), slow and fast corners | setup +499.1 / +1,155.7 ps, hold +22.9 / +4.6 ps, every net routed, no DRC fault, routed netlist proved equal to the RTL | `make pnr` |
@@ -128,41 +128,39 @@ every target runs to its end even when another fails, and a summary gives
 each one's status and wall time. The exit status is non-zero when any
 target failed.
 
-| target | what it runs | processor time |
-|---|---|---|
-| `lint` | Verilator -Wall and slang on both builds | 28 s |
-| `test` | `python3 dv/run.py --all --skip-regress --coverage`: the unit and top-level cocotb tests on Verilator, both builds, with line and cover-point counters, except the tests of `make regress` | 1,967 s in 329 tests, 1,080 s in the eight model builds and the runner |
-| `elab` | synthesis lint of both builds: no latch, loop, undriven or multiply driven net | 2 s |
-| `coverage` | merges the counters of the test run and checks 90% of lines and branches per unit and every cover property (`dv/coverage/`) | 18 s |
-| `formal` | every proof of `dv/formal` with SymbiYosys, and the same properties as SVA in one top-level test on the simulator of `tools/` | not measured |
-| `mutants` | every row of `dv/mutants/table.csv`, each on a copy of the RTL against its catching test | not measured |
-| `ci` | all six at once | not measured |
+| target | what it runs | wall time, 2 cores | wall time, 8 cores |
+|---|---|---|---|
+| `lint` | Verilator -Wall and slang on both builds | 24 s | 15 s |
+| `test` | `python3 dv/run.py --all --skip-regress --coverage`: the unit and top-level cocotb tests on Verilator, both builds, with line and cover-point counters, except the tests of `make regress` | 2,497 s (1,981 s of processor time in 397 tests, 1,080 s in the model builds and the runner) | 603 s (1,828 s in 405 tests, 1,089 s in the builds) |
+| `elab` | synthesis lint of both builds: no latch, loop, undriven or multiply driven net | 3 s | 2 s |
+| `coverage` | merges the counters of the test run and checks 90% of lines and branches per unit and every cover property (`dv/coverage/`) | 14 s | 13 s |
+| `formal` | every proof of `dv/formal` with SymbiYosys, and the same properties as SVA in one top-level test on the simulator of `tools/` | 477 s | 348 s |
+| `mutants` | every row of `dv/mutants/table.csv`, each on a copy of the RTL against its catching test | 1,373 s (1,345 s of processor time) | 468 s (1,352 s) |
+| `ci` | all six at once | 2,511 s (42 min) | 616 s |
+| `.ci/run` | the packages, then `make ci` | 2,517 s | 621 s |
 
-Processor times are user and system seconds on this machine, measured
-while other jobs loaded it, so they vary by about a third from run to run.
-`lint` and `elab` were timed as make targets, `test` by `dv/run.py` itself
-(the target's command, with four tests at once) and `coverage` by its report
-script after that run. Taking `formal` at about 20 processor minutes and
-`mutants` at about 40, which this estimate does not measure, CI takes about
-112 processor minutes, so we estimate 56 minutes of wall time on two cores
-while the jobserver keeps both busy, and about 60 with the last job running
-alone. The wall time of `.ci/run` on two cores (`taskset -c 0,1`) is not
-measured yet.
+Both columns are single runs of `.ci/run` on a clean clone with an empty
+HOME, on this 8-core machine: the first pinned to two cores with
+`taskset -c 0,1` on commit 40d424b while other jobs ran on the other six
+cores, the second on all eight cores on commit 97e5d55 with no other load. The commits between the two changed
+the set pipeline of the flow unit and the table clear, and added four flow
+unit tests, so the two-core figure is that of a slightly smaller suite. The
+packages were already installed, so `.ci/run` spent seconds on them.
 
 `make regress` runs outside CI. It runs the tests listed with their reasons
 in `dv/tests/regress_only.txt`, each on its build, on models without
 coverage counters, so their lines and cover points do not count towards
-`make coverage`. The last run gave:
+`make coverage`. The last run, on commit 40d424b, gave:
 
 | test | build | result | processor time |
 |---|---|---|---|
-| `test_targets.ImixLineRateTest` | large | pass | 102 s |
+| `test_targets.ImixLineRateTest` | large | pass | 113 s |
 | `test_targets.ImixLineRateTest` | small | pass | 34 s |
 | `test_races.SweepRetireRaceTest` | large | pass | 99 s |
-| `test_retrans.LongFlightTest` | large | pass | 44 s |
-| `test_fresh_order.DroppedPickupOrderTest` | large | pass | 44 s |
-| `test_fresh_order.RstPickupOrderTest` | large | pass | 42 s |
-| `test_fresh_order.MergeOrderTest` | large | pass | 43 s |
+| `test_retrans.LongFlightTest` | large | pass | 39 s |
+| `test_fresh_order.DroppedPickupOrderTest` | large | pass | 29 s |
+| `test_fresh_order.RstPickupOrderTest` | large | pass | 28 s |
+| `test_fresh_order.MergeOrderTest` | large | pass | 28 s |
 
 `dv/run.py` builds each simulation model once and then runs every test in
 its own simulator process, up to the number of cores the process may use at
