@@ -11,6 +11,8 @@ module ndp_act
     input  logic              [       63:0] timestamp,
     input  logic                            fill_valid,
     input  fill_t                           fill,
+    input  logic                            open_valid,
+    input  logic              [ENTRY_W-1:0] open_entry,
            ndp_hs_if.dst                    verdict,
            ndp_hs_if.dst                    parse_cmd,
            ndp_hs_if.dst                    tcp_cmd,
@@ -68,7 +70,6 @@ module ndp_act
     logic                     from_verdict;
     logic                     tracked;        // verdict of a tracked job
     logic                     pinned;
-    logic                     fresh;
     logic                     reset_rule;     // matched with a reset action, or NO_IMAGE
     logic                     rst_honoured;   // honoured RST of a tracked flow
     logic                     halted;         // NO_IMAGE verdict
@@ -131,6 +132,7 @@ module ndp_act
   item_t                          look;
   logic                           look_go;
   logic                           look_flag;
+  logic                           look_open;
 
   logic                           commit_valid;
   /* verilator lint_off UNUSEDSIGNAL */
@@ -138,6 +140,7 @@ module ndp_act
   item_t                          commit;
   /* verilator lint_on UNUSEDSIGNAL */
   logic                           commit_flag;
+  logic                           commit_open;     // first verdict of a new connection
   logic                           commit_rst_sent;
   logic                           commit_frame_sent;
   logic                           commit_hdr;
@@ -158,6 +161,9 @@ module ndp_act
   logic       [CACHE_ENTRIES-1:0] reset_flag;
   logic                           flag_we;
   logic                           flag_value;
+  logic       [CACHE_ENTRIES-1:0] open_mark;
+  logic                           open_clear;
+  logic                           ends_open;
 
   logic                           hdr_rec_valid;
   logic       [    ADDR_BITS-1:0] hdr_src;
@@ -223,9 +229,6 @@ module ndp_act
     verdict_item.from_verdict = 1'b1;
     verdict_item.tracked = !verdict_in.job.pseudo;
     verdict_item.pinned = !verdict_in.job.pseudo;
-    // Only the new connection's own SYN clears the reset bit; the reverse
-    // direction's first job may still have older packets queued ahead of it.
-    verdict_item.fresh = verdict_in.job.fresh && verdict_in.job.flags[TCP_SYN];
     // A verdict decided without an image resets the flow as a reset rule does.
     verdict_item.reset_rule = (verdict_in.matched && (verdict_in.action == RA_RESET)) ||
                               verdict_in.halted;
@@ -344,8 +347,10 @@ module ndp_act
   end
 
   // LOOK STAGE
-  // The reset flag is read here. A flag written by the commit or cleared by a
-  // fill in the same cycle is forwarded.
+  // The reset flag and the open mark are read here. A value written by the
+  // commit or cleared by a fill in the same cycle is forwarded. The read is
+  // taken when the verdict moves on, so one held behind a waiting commit
+  // reads again in the cycle that commit fires.
   assign look_go    = look_valid && (!commit_valid || commit_fire);
   assign look_ready = !look_valid || look_go;
 
@@ -358,6 +363,18 @@ module ndp_act
       look_flag = flag_value;
     end else begin
       look_flag = reset_flag[look.entry];
+    end
+  end
+
+  always_comb begin
+    if (!look.tracked) begin
+      look_open = 1'b0;
+    end else if (fill_valid && fill.entry == look.entry) begin
+      look_open = 1'b0;
+    end else if (open_clear && commit.entry == look.entry) begin
+      look_open = 1'b0;
+    end else begin
+      look_open = open_mark[look.entry];
     end
   end
 
@@ -380,7 +397,7 @@ module ndp_act
 
   // DECISION
   always_comb begin
-    flow_reset  = commit.tracked && commit_flag && !commit.fresh;
+    flow_reset  = commit.tracked && commit_flag && !commit_open;
     send_reset  = commit.tracked && commit.reset_rule && !flow_reset;
     fate        = FATE_DROP;
     fate_reason = commit.reason;
@@ -474,13 +491,14 @@ module ndp_act
     if (look_go) begin
       commit      <= look;
       commit_flag <= look_flag;
+      commit_open <= look_open;
     end
   end
 
   // RESET FLAGS
   // A fill wins over a commit to the same entry, which cannot happen while
   // the entry is pinned.
-  assign flag_we    = commit_fire && commit.tracked && (commit.fresh || send_reset);
+  assign flag_we    = commit_fire && commit.tracked && (commit_open || send_reset);
   assign flag_value = send_reset;
 
   always_ff @(posedge clk) begin
@@ -493,6 +511,42 @@ module ndp_act
       if (fill_valid) begin
         reset_flag[fill.entry] <= 1'b0;
       end
+    end
+  end
+
+  // OPEN MARKS
+  // Set by ndp_tcp's open notice when rule 1 reopens a flow, and cleared by
+  // the first tracked verdict of the entry and by a fill. The writers never
+  // name one entry in one cycle; if they did, the notice would win over the
+  // commit.
+  assign open_clear = commit_fire && commit.tracked && commit_open;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      open_mark <= '0;
+    end else begin
+      if (open_clear) begin
+        open_mark[commit.entry] <= 1'b0;
+      end
+      if (open_valid) begin
+        open_mark[open_entry] <= 1'b1;
+      end
+      if (fill_valid) begin
+        open_mark[fill.entry] <= 1'b0;
+      end
+    end
+  end
+
+  // An ends query of a marked entry is answered with both ends cleared, as
+  // the first verdict would leave them. The mark is taken with the query,
+  // and a commit in the same cycle queues its update ahead of it.
+  always_comb begin
+    if (fill_valid && fill.entry == ends_req_entry) begin
+      ends_open = 1'b0;
+    end else if (open_clear && commit.entry == ends_req_entry) begin
+      ends_open = 1'b0;
+    end else begin
+      ends_open = open_mark[ends_req_entry];
     end
   end
 
@@ -562,7 +616,7 @@ module ndp_act
       .upd_prior_valid(commit.prior_valid),
       .upd_prior_nxt  (commit.prior_nxt),
       .upd_advance    (seg_update),
-      .upd_fresh      (commit.fresh),
+      .upd_fresh      (commit_open),
       .upd_read       (rst_request),
       .ends_valid     (ends_valid),
       .ends_flags     (ends_flags),
@@ -570,6 +624,7 @@ module ndp_act
       .query_valid    (ends_req_valid),
       .query_ready    (ends_req_ready),
       .query_entry    (ends_req_entry),
+      .query_open     (ends_open),
       .query_rsp_valid(ends_rsp_valid),
       .query_rsp      (ends_rsp)
   );

@@ -25,6 +25,7 @@ module ndp_act_segend
     input  logic                    query_valid,
     output logic                    query_ready,
     input  logic      [ENTRY_W-1:0] query_entry,
+    input  logic                    query_open,       // open mark set: answer both ends cleared
     output logic                    query_rsp_valid,
     output ends_rsp_t               query_rsp
 );
@@ -51,6 +52,7 @@ module ndp_act_segend
   logic                      query_take;
   logic                      query_head_valid;
   logic  [      ENTRY_W-1:0] query_head;
+  logic                      query_head_open;
   logic  [  QUERY_CNT_W-1:0] query_count;
   logic                      queue_valid;
   logic                      queue_ready;
@@ -64,6 +66,7 @@ module ndp_act_segend
   word_t                     stage_old;
   word_t                     old_word;
   word_t                     new_word;
+  word_t                     query_word;
   logic                      own_valid;
   logic                      own_load;
   logic                      own_behind;
@@ -111,17 +114,17 @@ module ndp_act_segend
 
   /* verilator lint_off PINCONNECTEMPTY */
   ndp_fifo #(
-      .WIDTH(ENTRY_W),
+      .WIDTH(ENTRY_W + 1),
       .DEPTH(QUERY_DEPTH)
   ) u_queries (
       .clk      (clk),
       .rst_n    (rst_n),
       .in_valid (query_take),
       .in_ready (),
-      .in_data  (query_entry),
+      .in_data  ({query_open, query_entry}),
       .out_valid(query_head_valid),
       .out_ready(queue_ready),
-      .out_data (query_head),
+      .out_data ({query_head_open, query_head}),
       .count    (query_count)
   );
   /* verilator lint_on PINCONNECTEMPTY */
@@ -129,6 +132,7 @@ module ndp_act_segend
   always_comb begin
     query_in       = '0;
     query_in.entry = query_head;
+    query_in.fresh = query_head_open;
     query_in.query = 1'b1;
   end
 
@@ -245,7 +249,16 @@ module ndp_act_segend
 
   // READ RESULTS
   // A reset request reports the ends with its own load applied. A query
-  // reports them as stored.
+  // reports them as stored, or both cleared for an entry whose new
+  // connection has had no verdict yet.
+  always_comb begin
+    query_word = old_word;
+    if (stage.fresh) begin
+      query_word.ends.valid = '0;
+      query_word.changed    = old_word.changed || (|old_word.ends.valid);
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       ends_valid      <= 1'b0;
@@ -262,7 +275,7 @@ module ndp_act_segend
       ends_seq   <= new_word.ends.seq;
     end
     if (stage_valid && stage.query) begin
-      query_rsp <= old_word;
+      query_rsp <= query_word;
     end
   end
 

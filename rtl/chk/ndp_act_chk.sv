@@ -66,7 +66,7 @@ module ndp_act_chk
     input logic [LOST_W-1:0] lost_count,
 
     input logic                           commit_flag,
-    input logic                           commit_fresh,
+    input logic                           commit_open,
     input logic                           rst_req_valid,
     input logic                           rst_req_ready,
     input logic [$clog2(RST_DEPTH+1)-1:0] rst_req_count,
@@ -85,7 +85,15 @@ module ndp_act_chk
     input logic [ENTRY_W-1:0] query_entry,
     input logic               query_answer,
     input logic               fill_valid,
-    input logic [ENTRY_W-1:0] fill_entry
+    input logic [ENTRY_W-1:0] fill_entry,
+
+    input logic               open_valid,
+    input logic [ENTRY_W-1:0] open_entry,
+    input logic               open_clear,
+    input logic [ENTRY_W-1:0] commit_entry,
+    input logic               look_valid,
+    input logic               look_tracked,
+    input logic [ENTRY_W-1:0] look_entry
 );
 
   localparam int KEEP_CNT_W = $clog2(KEEP_W + 1);
@@ -230,7 +238,7 @@ module ndp_act_chk
 
   a_rst_once :
   assert property (@(posedge clk) disable iff (!rst_n)
-    rst_req_valid |-> !commit_flag || commit_fresh);
+    rst_req_valid |-> !commit_flag || commit_open);
 
   a_rst_with_command :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -256,7 +264,7 @@ module ndp_act_chk
 
   a_pair_keeps_flag :
   assert property (@(posedge clk) disable iff (!rst_n)
-    commit_fire && rst_pair && !commit_fresh |-> !flag_we);
+    commit_fire && rst_pair && !commit_open |-> !flag_we);
 
   // RST FRAMES
   // An RST is one beat of 60 or 62 bytes (IPv4) or a full beat and a last
@@ -365,6 +373,48 @@ module ndp_act_chk
   a_fill_after_answer :
   assert property (@(posedge clk) disable iff (!rst_n) fill_ok);
 
+  // OPEN MARKS
+  // The notice, a fill and the first verdict's commit never write the mark
+  // of one entry in one cycle.
+  a_mark_fill_notice :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    fill_valid && open_valid |-> fill_entry != open_entry);
+
+  a_mark_notice_commit :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    open_valid && open_clear |-> open_entry != commit_entry);
+
+  a_mark_fill_commit :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    fill_valid && open_clear |-> fill_entry != commit_entry);
+
+  // No tracked verdict of the entry is in the look stage in the cycle of
+  // its notice or in the two after it.
+  logic [1:0]              notice_seen;
+  logic [1:0][ENTRY_W-1:0] notice_entry;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      notice_seen <= '0;
+    end else begin
+      notice_seen <= {notice_seen[0], open_valid};
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    notice_entry <= {notice_entry[0], open_entry};
+  end
+
+  a_notice_before_lookup :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    look_valid && look_tracked |->
+      !(open_valid && (open_entry == look_entry)) &&
+      !(notice_seen[0] && (notice_entry[0] == look_entry)) &&
+      !(notice_seen[1] && (notice_entry[1] == look_entry)));
+
+  c_open_commit :
+  cover property (@(posedge clk) disable iff (!rst_n) open_clear);
+
   // CLASS POLICY INDEX
   a_commit_reason :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -436,7 +486,7 @@ bind ndp_act ndp_act_chk u_act_chk (
     .tx_host_evt     (tx_host_evt),
     .lost_count      (u_alert.lost_count),
     .commit_flag     (commit_flag),
-    .commit_fresh    (commit.fresh),
+    .commit_open     (commit_open),
     .rst_req_valid   (u_rst.req_valid),
     .rst_req_ready   (u_rst.req_ready),
     .rst_req_count   (u_rst.req_count),
@@ -453,5 +503,12 @@ bind ndp_act ndp_act_chk u_act_chk (
     .query_entry     (u_segend.query_entry),
     .query_answer    (u_segend.query_rsp_valid),
     .fill_valid      (fill_valid),
-    .fill_entry      (fill.entry)
+    .fill_entry      (fill.entry),
+    .open_valid      (open_valid),
+    .open_entry      (open_entry),
+    .open_clear      (open_clear),
+    .commit_entry    (commit.entry),
+    .look_valid      (look_valid),
+    .look_tracked    (look.tracked),
+    .look_entry      (look.entry)
 );

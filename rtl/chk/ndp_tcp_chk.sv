@@ -39,7 +39,12 @@ module ndp_tcp_chk
     input frame_cmd_t cmd_data,
     input logic       wr_valid,
     input logic       wr_ready,
-    input tcp_wr_t    wr_data
+    input tcp_wr_t    wr_data,
+
+    // OPEN NOTICE
+    input logic               s3_reopened,
+    input logic               open_valid,
+    input logic [ENTRY_W-1:0] open_entry
 );
 
   function automatic logic tracked(input lk_status_e status);
@@ -199,6 +204,26 @@ module ndp_tcp_chk
   assert property (@(posedge clk) disable iff (!rst_n)
     cmd_valid |-> (cmd_data.reason != RSN_NONE) && !cmd_data.bypass && !cmd_data.counted);
 
+  // OPEN NOTICE
+  // One notice for each reopened segment, raised with its job or frame
+  // command. Only a SYN without ACK reopens, and every one with RST is
+  // dropped without a job.
+  a_open_once :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    open_valid == $past(s3_go && s3_reopened));
+
+  a_open_output :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    open_valid |-> (job_valid && !job_data.pseudo && (job_data.entry == open_entry) &&
+                    job_data.flags[TCP_SYN] && !job_data.flags[TCP_ACK]) ||
+                   (cmd_valid && (cmd_data.entry == open_entry) && !job_valid));
+
+  c_open_job :
+  cover property (@(posedge clk) disable iff (!rst_n) open_valid && job_valid);
+
+  c_open_dropped :
+  cover property (@(posedge clk) disable iff (!rst_n) open_valid && cmd_valid);
+
   a_wr_state :
   assert property (@(posedge clk) disable iff (!rst_n)
     wr_valid && wr_data.state_en |-> (wr_data.state != FS_FREE));
@@ -232,5 +257,8 @@ bind ndp_tcp ndp_tcp_chk u_ndp_tcp_chk (
     .cmd_data      (frame_cmd.data),
     .wr_valid      (tcp_wr.valid),
     .wr_ready      (tcp_wr.ready),
-    .wr_data       (tcp_wr.data)
+    .wr_data       (tcp_wr.data),
+    .s3_reopened   (s3_op.reopened),
+    .open_valid    (open_valid),
+    .open_entry    (open_entry)
 );

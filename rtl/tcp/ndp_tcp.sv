@@ -3,13 +3,15 @@ module ndp_tcp
   import ndp_pkg::*;
   import ndp_tcp_pkg::*;
 (
-    input logic         clk,
-    input logic         rst_n,
-    input cfg_t         cfg,
-          ndp_hs_if.dst lookup,
-          ndp_hs_if.src tcp_wr,
-          ndp_hs_if.src job,
-          ndp_hs_if.src frame_cmd
+    input  logic               clk,
+    input  logic               rst_n,
+    input  cfg_t               cfg,
+           ndp_hs_if.dst       lookup,
+           ndp_hs_if.src       tcp_wr,
+           ndp_hs_if.src       job,
+           ndp_hs_if.src       frame_cmd,
+    output logic               open_valid,  // one cycle, no ready
+    output logic [ENTRY_W-1:0] open_entry
 );
 
   // The block configuration holds nothing this stage uses, and the lookup
@@ -431,6 +433,24 @@ module ndp_tcp
   assign job.valid       = job_valid_q;
   assign frame_cmd.valid = cmd_valid_q;
   assign tcp_wr.valid    = wr_valid_q;
+
+  // OPEN NOTICE
+  // Raised with the outputs of every segment that rule 1 reopened, job or
+  // frame command alike, so ndp_act marks the entry before any verdict of
+  // the new connection reaches it.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      open_valid <= 1'b0;
+    end else begin
+      open_valid <= s3_go && s3_op.reopened;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (s3_go) begin
+      open_entry <= s3_op.entry;
+    end
+  end
 
   // FORWARDING WINDOW UPDATE
   logic                  hist_push;

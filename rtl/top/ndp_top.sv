@@ -219,6 +219,8 @@ module ndp_top
   logic [ENTRY_W-1:0] ends_req_entry;
   logic              ends_rsp_valid;
   ends_rsp_t         ends_rsp;
+  logic              open_valid;
+  logic [ENTRY_W-1:0] open_entry;
   logic              table_error;
   logic              table_error_evt;
   logic              aged_evt;
@@ -288,7 +290,9 @@ module ndp_top
     .lookup   (lookup),
     .tcp_wr   (tcp_wr),
     .job      (job),
-    .frame_cmd(tcp_cmd)
+    .frame_cmd(tcp_cmd),
+    .open_valid(open_valid),
+    .open_entry(open_entry)
   );
 
   ndp_disp u_disp (
@@ -327,6 +331,8 @@ module ndp_top
     .timestamp     (timestamp),
     .fill_valid    (fill_valid),
     .fill          (fill),
+    .open_valid    (open_valid),
+    .open_entry    (open_entry),
     .verdict       (verdict),
     .parse_cmd     (parse_cmd),
     .tcp_cmd       (tcp_cmd),

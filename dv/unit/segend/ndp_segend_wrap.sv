@@ -31,6 +31,7 @@ module ndp_segend_wrap
   input  logic               query_valid,
   output logic               query_ready,
   input  logic [ENTRY_W-1:0] query_entry,
+  input  logic               query_open,
   output logic               query_rsp_valid,
   output logic               query_changed,
   output logic [1:0]         query_ends_valid,
@@ -74,6 +75,7 @@ module ndp_segend_wrap
     .query_valid    (query_valid),
     .query_ready    (query_ready),
     .query_entry    (query_entry),
+    .query_open     (query_open),
     .query_rsp_valid(query_rsp_valid),
     .query_rsp      (query_rsp)
   );
