@@ -23,6 +23,10 @@ class Ends:
     def snapshot(self):
         return (self.changed, tuple(self.valid), tuple(self.seq))
 
+    def opened(self):
+        """The answer for an entry whose new connection has had no verdict: both ends cleared."""
+        return (self.changed or any(self.valid), (False, False), tuple(self.seq))
+
     def update(self, op):
         old_valid, old_seq = list(self.valid), list(self.seq)
         d = op["dir"]
@@ -56,7 +60,8 @@ class SegendBench:
         dut.rst_n.value = 0
         for name in ("fill_valid", "upd_valid", "query_valid", "fill_entry", "fill_ends_valid",
                      "fill_end0", "fill_end1", "upd_entry", "upd_dir", "upd_end", "upd_prior_valid",
-                     "upd_prior_nxt", "upd_advance", "upd_fresh", "upd_read", "query_entry"):
+                     "upd_prior_nxt", "upd_advance", "upd_fresh", "upd_read", "query_entry",
+                     "query_open"):
             getattr(dut, name).value = 0
         for _ in range(4):
             await FallingEdge(dut.clk)
@@ -113,7 +118,8 @@ class SegendBench:
         changed, valid, seq = snapshot
         return changed, valid, tuple(s if v else None for v, s in zip(valid, seq))
 
-    async def run(self, cycles, fill_rate, update_rate, query_rate, read_rate, entries=None):
+    async def run(self, cycles, fill_rate, update_rate, query_rate, read_rate, entries=None,
+                  open_rate=0.0):
         dut, rng = self.dut, self.rng
         entries = entries or self.entries
         for _ in range(cycles):
@@ -163,9 +169,12 @@ class SegendBench:
             dut.query_valid.value = 0
             if busy and rng.random() < query_rate and int(dut.query_ready.value):
                 entry = rng.choice(busy)
+                marked = rng.random() < open_rate
                 dut.query_valid.value = 1
                 dut.query_entry.value = entry
-                self.query_expect.append((entry, self.model[entry].snapshot(), [True]))
+                dut.query_open.value = int(marked)
+                expected = self.model[entry].opened() if marked else self.model[entry].snapshot()
+                self.query_expect.append((entry, expected, [True]))
                 self.open_queries[entry] += 1
 
     async def drain(self):
@@ -210,3 +219,15 @@ async def query_under_fills(dut):
     await bench.run(10000, fill_rate=0.8, update_rate=0.6, query_rate=0.3, read_rate=0.1)
     await bench.drain()
     assert bench.answers > 1000, bench.answers
+
+
+@cocotb.test()
+async def query_of_open_entry(dut):
+    """A query taken with the open mark set is answered with both ends cleared and the
+    changed bit set when either was valid; the stored ends are left as they are."""
+    bench = SegendBench(dut, 14, [4, 6, 21])
+    await bench.start()
+    await bench.run(10000, fill_rate=0.05, update_rate=0.6, query_rate=0.4, read_rate=0.1,
+                    open_rate=0.5)
+    await bench.drain()
+    assert bench.answers > 2000 and bench.reads > 300, (bench.answers, bench.reads)
