@@ -1148,8 +1148,11 @@ Unit tests
        reset reads and fills), ``query_one_entry`` (every update and query on
        one entry, so each answer needs the update queued just before it) and
        ``query_under_fills`` (fills of other entries in most cycles hold the
-       updates back but never a query). A victim is filled only after a query
-       taken behind its last update has been answered, as ndp_flow does
+       updates back but never a query), and ``query_of_open_entry`` (half of
+       the queries are taken with the open mark set and must be answered
+       with both ends cleared and the changed bit set when either end was
+       valid). A victim is filled only after a query taken behind its last
+       update has been answered, as ndp_flow does
 
 Coverage
 --------
@@ -1480,7 +1483,10 @@ kills, so a second draw added seven control rows (M30 to M36) from a pool
 without reset conditions. Rows M14, M20 and M34 left the table when their
 lines were rewritten, and M37 to M39 were drawn in their place, each in the
 unit and kind of the row it replaces. The draws are listed in ``draw.py``.
-M40 was chosen by hand for the dispatcher's ownership proof.
+M40 was chosen by hand for the dispatcher's ownership proof. M41 and M42
+were chosen by hand for the open marks of ndp_act: an open notice that
+leaves the mark clear, and an ends query of a marked entry answered as
+stored.
 
 The runner finds each row's line by its old text, nearest the line number
 of the draw, and fails the row when the text is gone.
