@@ -517,7 +517,7 @@ module ndp_act
   // OPEN MARKS
   // Set by ndp_tcp's open notice when rule 1 reopens a flow, and cleared by
   // the first tracked verdict of the entry and by a fill. The writers never
-  // name one entry in one cycle; if they did, the notice would win over the
+  // name one entry in one cycle. If they did, the notice would win over the
   // commit.
   assign open_clear = commit_fire && commit.tracked && commit_open;
 
