@@ -27,6 +27,7 @@ class ActState:
     end: list = field(default_factory=lambda: [0, 0])
     valid: list = field(default_factory=lambda: [False, False])
     late: list = field(default_factory=list)      # forwarded verdicts held past the next reset
+    late_loads: list = field(default_factory=list)  # (direction, N) of verdicts held the same way
     race: object = None                           # RstRace of an open reset race
 
 
@@ -47,6 +48,13 @@ def fill(flow):
 
 
 def new_connection(flow):
+    """The first verdict of a new connection, of either direction, clears the reset bit and
+    both valid bits, and no later one clears anything.
+
+    The model clears at the SYN's classing. Every verdict of the old connection comes
+    before it and every verdict of the new one after it, so the result is the same in
+    whichever order the two directions are decided.
+    """
     act = state(flow)
     flow.reset_bit = False
     act.valid = [False, False]
@@ -237,13 +245,16 @@ def verdict(model, flow, seg, outcome, frame):
     """ndp_act's view of one tracked verdict, in verdict order."""
     act = state(flow)
     outcome.rsts = []
-
-    # an end not valid is loaded from the job's N first, whatever the verdict
-    carried = getattr(seg, "carried_n", None)
-    if not act.valid[seg.dir] and carried is not None:
-        act.end[seg.dir], act.valid[seg.dir] = carried, True
-
     deferred = (flow.key, seg.dir) in getattr(model, "late_directions", ())
+
+    # An end not valid is loaded from the job's N first, whatever the verdict. A verdict
+    # decided after the next reset verdict loads it only then, so the RSTs never see it.
+    carried = getattr(seg, "carried_n", None)
+    if deferred:
+        act.late_loads.append((seg.dir, carried))
+    else:
+        load_end(act, seg.dir, carried)
+
     if outcome.action == "forward":
         if deferred:
             act.late.append(outcome)
@@ -252,16 +263,23 @@ def verdict(model, flow, seg, outcome, frame):
     if outcome.reset and outcome.action != "forward":
         outcome.rsts = request(flow, seg, frame)
         model.counters[CNT_RST] += RSTS_PER_RESET
+        for direction, carried in act.late_loads:
+            load_end(act, direction, carried)
         for late in act.late:
             late.action, late.reason, late.port = "drop", RSN_RESET_FLOW, late.segment.port
             late.late = True
-        act.late = []
+        act.late, act.late_loads = [], []
     elif getattr(seg, "honoured_rst", False) and honoured_pair(act, seg, outcome):
         # The flow closed when the RST was classed, so both ends get RSTs as for a reset
         # verdict. No reset-flow command goes out and the reset bit stays.
         outcome.rsts = request(flow, seg, frame)
         model.counters[CNT_RST] += RSTS_PER_RESET
     return outcome
+
+
+def load_end(act, direction, carried):
+    if not act.valid[direction] and carried is not None:
+        act.end[direction], act.valid[direction] = carried, True
 
 
 def honoured_pair(act, seg, outcome):
