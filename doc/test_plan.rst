@@ -129,6 +129,39 @@ Top-level tests
        eviction, with fail closed: ``STATUS`` and ``INT_STATUS`` bit 4 and
        counter 56 are set, the refilling segment takes ``TABLE_FULL`` as
        after a failed record read, and a table clear ends the error
+   * - ``test_reopen.LateSynAckDropTest``
+     - on a tuple closed by FINs the client's SYN is decided first. A
+       SYN-ACK with 1,400 bytes is decided after the client's ACK, 40 bytes
+       and 12 bytes dropped by a drop rule, whose match alert leaves ahead
+       of the SYN-ACK. A reset match of the client at its N, with an ACK
+       field that lags, then sends two RSTs with the first dropped byte as
+       the client's end and the server's N as the server's end. This test
+       and the next four fail when the order of verdicts they need is not
+       seen on the ports
+   * - ``test_reopen.ResetBeforeSynAckTest``
+     - the client's SYN is decided first, then its ACK and a reset match
+       right behind it while a SYN-ACK with 1,400 bytes and a short server
+       segment are still queued. Both server segments are dropped with
+       ``RESET_FLOW``, and the RSTs carry the client's N and the reset
+       segment's ACK field, because the server's end is not valid yet
+   * - ``test_reopen.SynAckBeforeSynTest``
+     - a client SYN with 1,400 bytes and a SYN-ACK without data, so the
+       SYN-ACK is decided first, then a reset match of the server. The SYN is
+       dropped with ``RESET_FLOW``, and the RSTs carry the server's end after
+       its SYN and the reset segment's ACK field. Run on a new flow and on a
+       tuple closed by FINs
+   * - ``test_reopen.ReopenAfterResetTest``
+     - a connection ends with a reset match, and a new SYN with 1,400 bytes
+       follows on the tuple. The server's first segment is decided before the
+       SYN and is forwarded, because the new connection's first verdict
+       clears the old reset bit. On one flow it is a SYN-ACK followed by data
+       both ways, on another an honoured RST
+   * - ``test_reopen.LateSynAckEvictTest``
+     - the handshake of ``LateSynAckDropTest`` without the drop, then four
+       new flows of the cache set evict the flow. The written-back record
+       carries end code 0 for both directions, and after the refill a reset
+       match of the server, with an ACK field that lags the client's N,
+       sends RSTs with both Ns
    * - ``test_rst_data.RstDataAlertTest``, ``RstDataDropTest``,
        ``RstDataResetTest``
      - a signature wholly in the data of an honoured RST: with an alert rule
