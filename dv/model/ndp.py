@@ -609,6 +609,10 @@ class Model:
         else:
             flow.scan[0].restarted = flow.scan[1].restarted = True
             outcome = self._settle(seg, flow, self._tcp(seg, flow, "pickup"))
+
+        # a later reset verdict of the other direction can be decided ahead of this one
+        if self.reset_races:
+            flow.recent = [outcome]
         flow.since_fill.append(outcome)
         return outcome
 
