@@ -68,14 +68,6 @@ Open faults and ordering costs
   ``CLOSED`` (D63), lets an entry pass the per-flow cap by the RST's cells
   without stating it (D64), and gives two outcomes for an RST with FIN and
   no data on a blocked direction (D66). No test covers these rows.
-* A new connection on a closed tuple has its reset state cleared by the
-  SYN's verdict and again by the SYN-ACK's, so a SYN-ACK decided after the
-  client's verdicts undoes them. RSTs then carry the client's N in place of
-  its first dropped byte, a SYN-ACK decided after a reset verdict is
-  forwarded behind the RSTs and clears the reset bit, and an eviction writes
-  end code 1 for the client's direction. A first server segment without SYN
-  (an honoured RST) clears nothing and meets the old connection's reset
-  bit. The five tests of ``test_reopen`` fail on both builds.
 
 Verification gaps
 -----------------
