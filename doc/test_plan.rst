@@ -129,6 +129,25 @@ Top-level tests
        eviction, with fail closed: ``STATUS`` and ``INT_STATUS`` bit 4 and
        counter 56 are set, the refilling segment takes ``TABLE_FULL`` as
        after a failed record read, and a table clear ends the error
+   * - ``test_reopen_random.ReopenRandomTest``
+     - three tuples, each alone in a bucket of its own cache set, opened
+       again in seven rounds with new initial sequence numbers, DRAM reads
+       after 150 to 300 cycles and six established filler flows in the other
+       buckets of each set. Each round closes the open connection by FINs,
+       an exact RST or a reset match, then sends the SYN, the SYN-ACK and up
+       to three data segments of each end at random gaps. A long SYN or
+       SYN-ACK with the other end's segments close behind it puts that end's
+       verdicts first. Data segments carry drop, block and (after the first
+       round) reset matches at random places. The RST numbers are worked
+       out from the sequence numbers sent and the frames that left ahead of
+       the RSTs, and no frame of the flow may leave behind them. Filler
+       touches evict the tuples during the rounds and after each, and every
+       record written back is read: no end code 3, no code 1 in a round
+       without a reset verdict, and after each round code 0 or 2 with the
+       end table entry as the ends of the forwarded segments give, and code
+       2 with *Sr* for the direction of a reset verdict. ``--seed`` changes
+       the traffic and the initial state, ``NDP_TRAFFIC_SEED`` the traffic
+       alone
    * - ``test_rst_data.RstDataAlertTest``, ``RstDataDropTest``,
        ``RstDataResetTest``
      - a signature wholly in the data of an honoured RST: with an alert rule
