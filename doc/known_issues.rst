@@ -32,14 +32,6 @@ Open faults and ordering costs
   Nothing bounds the list but the parked descriptor store, and a full store
   stalls every lookup (review row D88).
 
-* The verdict of the first job of the reverse direction of a new
-  connection (the SYN-ACK) clears the reset bit and both valid bits as the
-  SYN's verdict does, and so does a SYN decided after its SYN-ACK. When the
-  client's verdicts come first, a drop verdict's end is lost and a later
-  reset verdict sends RSTs with N, a reset verdict is undone by the
-  SYN-ACK, which is forwarded behind the RSTs, and an eviction writes end
-  code 1 where 0 or 2 is due (``test_reopen_random.ReopenRandomTest``
-  fails in both builds).
 * The two RSTs of a reset verdict on a Mobile IPv6 flow carry the home
   address and the correspondent's address with no extension header. The
   RST to the mobile node reaches it only through its home agent, and the

@@ -106,7 +106,8 @@ class ReopenRandomTest(NdpTest):
         self.problems = []
         self.round = 0
         self.summary = {"reset verdicts": 0, "SYN-ACK after client": 0, "SYN after SYN-ACK": 0,
-                        "write-backs": 0, "code 2 checks": 0, "RST pairs": 0}
+                        "SYN dropped": 0, "SYN-ACK dropped": 0, "write-backs": 0,
+                        "code 2 checks": 0, "RST pairs": 0}
 
     def problem(self, text):
         self.logger.error(text)
@@ -338,8 +339,12 @@ class ReopenRandomTest(NdpTest):
         segment = frames.decode(one.frame).segment
         flags = "".join(name for bit, name in ((frames.TCP_SYN, "S"), (frames.TCP_FIN, "F"),
                                                (frames.TCP_RST, "R")) if segment.flags & bit)
-        fate = (f"out {forwarded[one.frame]}" if one.frame in forwarded
-                else frames.REASON_NAMES[outcome.reason])
+        if one.frame in forwarded:
+            fate = f"out {forwarded[one.frame]}"
+        elif outcome.options:
+            fate = "dropped"
+        else:
+            fate = frames.REASON_NAMES[outcome.reason]
         sign = "" if one.action == "none" else f" {one.action}"
         return f"{'CS'[one.end]}{flags or 'A'}{segment.pay_len}{sign}@{one.start} {fate}"
 
@@ -387,6 +392,9 @@ class ReopenRandomTest(NdpTest):
             self.summary["SYN-ACK after client"] += 1
         if syn.frame in forwarded and any(one.end == 1 and ahead(one, syn) for one in sent[1:]):
             self.summary["SYN after SYN-ACK"] += 1
+        for one, name in ((syn, "SYN"), (synack, "SYN-ACK")):
+            if one.frame not in forwarded:
+                self.summary[f"{name} dropped"] += 1
 
         # the reset verdict, if any: the first reset match of a direction not yet blocked
         blocked = [False, False]
