@@ -140,9 +140,10 @@ Top-level tests
        verdicts first. Data segments carry drop, block and (after the first
        round) reset matches at random places. The RST numbers are worked
        out from the sequence numbers sent and the frames that left ahead of
-       the RSTs, and no frame of the flow may leave behind them. Filler
-       touches evict the tuples during the rounds and after each, and every
-       record written back is read: no end code 3, no code 1 in a round
+       the RSTs, and no frame of the flow may leave behind them. Bursts of
+       filler segments, one aimed at the widest gap of each script, evict the
+       tuples between their segments, and more evict them after each round.
+       Every record written back is read: no end code 3, no code 1 in a round
        without a reset verdict, and after each round code 0 or 2 with the
        end table entry as the ends of the forwarded segments give, and code
        2 with *Sr* for the direction of a reset verdict. ``--seed`` changes

@@ -107,7 +107,9 @@ class ReopenRandomTest(NdpTest):
         self.round = 0
         self.summary = {"reset verdicts": 0, "SYN-ACK after client": 0, "SYN after SYN-ACK": 0,
                         "SYN dropped": 0, "SYN-ACK dropped": 0, "write-backs": 0,
+                        "write-backs in a round": 0, "write-backs between SYN and last segment": 0,
                         "code 2 checks": 0, "RST pairs": 0}
+        self.phase = "setup"
 
     def problem(self, text):
         self.logger.error(text)
@@ -158,6 +160,8 @@ class ReopenRandomTest(NdpTest):
         flow_id = (address - RECORD_BASE) // 128
         flow.writes.append((self.bench.cycle, self.round, flow_id, codes))
         self.summary["write-backs"] += 1
+        if self.phase.startswith("open"):
+            self.summary["write-backs in a round"] += 1
         if CODE_NEVER in codes:
             self.problem(f"tuple {flow.index}: record {flow_id} written back with end codes "
                          f"{codes} in round {self.round}")
@@ -262,6 +266,8 @@ class ReopenRandomTest(NdpTest):
                                          action=action or "none"))
         for one in sent:
             one.gap = self.gap()
+        if rng.random() < 0.5:
+            rng.choice(sent[:-1]).gap = rng.randrange(1200, 2400)
         if shape == "late SYN":
             sent[0].gap = rng.randrange(0, 30)
         if shape != "mixed":
@@ -272,26 +278,39 @@ class ReopenRandomTest(NdpTest):
 
     # SENDING
 
-    def timed(self, scripts, start, touches=0):
-        """Entries of several tuples' scripts at random gaps, merged by start cycle, with filler
-        touches of the tuples' cache sets among them."""
+    def timed(self, scripts, start, bursts=0):
+        """Entries of several tuples' scripts at random gaps, merged by start cycle, with bursts
+        of filler touches of the tuples' cache sets among them."""
+        rng = self.rng
         entries = []
         for flow, sent in scripts:
-            clock = start + self.rng.randrange(0, 200)
+            clock = start + rng.randrange(0, 200)
             for one in sent:
                 one.start = clock
+                if one.gap is None:
+                    one.gap = self.gap()
                 entries.append((clock, len(entries), one.frame, one.port))
-                clock += self.gap() if one.gap is None else one.gap
-            for _ in range(touches):
-                filler = flow.next_filler()
-                at = self.rng.randrange(start, max(clock, start + 1))
-                entries.append((at, len(entries), filler.build(0, "A"), filler.port_of(0)))
+                clock += one.gap
+
+            # a touch of every filler misses at least three times, which leaves no way of the
+            # set to a tuple that no packet pins
+            widest = max(sent[:-1], key=lambda one: one.gap, default=None)
+            for burst in range(bursts):
+                at = rng.randrange(start, clock + 300)
+                if burst == 0 and widest is not None and widest.gap > 600:
+                    # into the widest gap of the script, once the segment before it is decided
+                    at = widest.start + rng.randrange(widest.gap // 3, widest.gap * 2 // 3)
+                for index in range(FILLERS):
+                    filler = flow.next_filler()
+                    entries.append((at + 8 * index, len(entries), filler.build(0, "A"),
+                                    filler.port_of(0)))
         entries.sort()
         return [(frame, port, at, None) for at, _, frame, port in entries]
 
-    async def run_phase_traffic(self, name, scripts, touches=0):
+    async def run_phase_traffic(self, name, scripts, bursts=0):
         bench = self.bench
-        entries = self.timed(scripts, bench.cycle + 20, touches)
+        self.phase = name
+        entries = self.timed(scripts, bench.cycle + 20, bursts)
         await TimedSequence(name, entries, bench).start(self.env.sequencer)
         await self.drain()
         await self.check_left(name, scripts)
@@ -395,6 +414,9 @@ class ReopenRandomTest(NdpTest):
         for one, name in ((syn, "SYN"), (synack, "SYN-ACK")):
             if one.frame not in forwarded:
                 self.summary[f"{name} dropped"] += 1
+        self.summary["write-backs between SYN and last segment"] += sum(
+            1 for cycle, round_index, flow_id, codes in flow.writes
+            if syn.start < cycle < sent[-1].start)
 
         # the reset verdict, if any: the first reset match of a direction not yet blocked
         blocked = [False, False]
@@ -568,7 +590,7 @@ class ReopenRandomTest(NdpTest):
                 first = len(self.env.scoreboard.egress_frames)
                 await self.run_phase_traffic(f"close {self.round}",
                                              [(flow, sent) for flow, sent, pair in closing],
-                                             touches=rng.randrange(2))
+                                             bursts=rng.randrange(2))
                 for flow, sent, pair in closing:
                     self.settle_close(flow, sent, pair, first)
 
@@ -582,10 +604,11 @@ class ReopenRandomTest(NdpTest):
                     flow.reset_rounds.add(self.round)
                 scripts.append((flow, self.open_script(flow, with_reset)))
             first = len(self.env.scoreboard.egress_frames)
-            await self.run_phase_traffic(f"open {self.round}", scripts, touches=rng.randrange(4))
+            await self.run_phase_traffic(f"open {self.round}", scripts, bursts=rng.randrange(1, 4))
             resets = {flow: self.settle_open(flow, sent, first) for flow, sent in scripts}
 
             # evict, then the end codes of the record written back
+            self.phase = f"evict {self.round}"
             await self.evict(self.flows)
             await ClockCycles(cocotb.top.clk, 200)
             for flow in self.flows:
