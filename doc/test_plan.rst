@@ -162,6 +162,26 @@ Top-level tests
        carries end code 0 for both directions, and after the refill a reset
        match of the server, with an ACK field that lags the client's N,
        sends RSTs with both Ns
+   * - ``test_reopen_random.ReopenRandomTest``
+     - three tuples, each alone in a bucket of its own cache set, opened
+       again in seven rounds with new initial sequence numbers, DRAM reads
+       after 150 to 300 cycles and six established filler flows in the other
+       buckets of each set. Each round closes the open connection by FINs,
+       an exact RST or a reset match, then sends the SYN, the SYN-ACK and up
+       to three data segments of each end at random gaps. A long SYN or
+       SYN-ACK with the other end's segments close behind it puts that end's
+       verdicts first. Data segments carry drop, block and (after the first
+       round) reset matches at random places. The RST numbers are worked
+       out from the sequence numbers sent and the frames that left ahead of
+       the RSTs, and no frame of the flow may leave behind them. Bursts of
+       filler segments, one aimed at the widest gap of each script, evict the
+       tuples between their segments, and more evict them after each round.
+       Every record written back is read: no end code 3, no code 1 in a round
+       without a reset verdict, and after each round code 0 or 2 with the
+       end table entry as the ends of the forwarded segments give, and code
+       2 with *Sr* for the direction of a reset verdict. ``--seed`` changes
+       the traffic and the initial state, ``NDP_TRAFFIC_SEED`` the traffic
+       alone
    * - ``test_rst_data.RstDataAlertTest``, ``RstDataDropTest``,
        ``RstDataResetTest``
      - a signature wholly in the data of an honoured RST: with an alert rule
