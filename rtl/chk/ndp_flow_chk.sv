@@ -34,8 +34,8 @@ module ndp_flow_chk
     input logic                          tag_read,         // stage 2 holds an op that read the tags
     input logic      [        SET_W-1:0] stage2_set,
     input logic      [         WAYS-1:0] set_dirty,
-    input logic      [         WAYS-1:0] valid_now,
-    input logic      [         WAYS-1:0] dirty_now,
+    input set_bits_t                     bits_held,        // stage 2's set in the registers
+    input bits_update_t                  bits_pending,     // written to them in this cycle
     input logic                          tag_we,
     input set_tag_t                      tag_wdata,
     input logic                          new_hit,
@@ -180,6 +180,7 @@ module ndp_flow_chk
   logic [   MSHRS-1:0] read_raced;
   logic [   MSHRS-1:0] bucket_ar;
   logic [   MSHRS-1:0] failed_walking;
+  set_bits_t           bits_now;
 
   // DRAM ACCESSES IN FLIGHT, by bucket line
   logic [   MSHRS-1:0] bucket_read_q;
@@ -340,9 +341,11 @@ module ndp_flow_chk
       tag_wdata
   ));
 
+  assign bits_now = bits_stored(bits_held, stage2_set, bits_pending);
+
   a_valid_fresh :
   assert property (@(posedge clk) disable iff (!rst_n)
-    tag_read |-> set_valid == valid_now && set_dirty == dirty_now);
+    tag_read |-> set_valid == bits_now.valid && set_dirty == bits_now.dirty);
 
   // a new packet never hits an entry whose parked packets still replay
   a_replay_order :
@@ -777,8 +780,9 @@ bind ndp_flow ndp_flow_chk u_flow_chk (
                                             ndp_flow_pkg::OP_SWEEP}),
     .stage2_set(u_tags.stage2.set),
     .set_dirty(u_tags.set_dirty),
-    .valid_now(u_tags.u_arrays.valid_q[u_tags.stage2.set]),
-    .dirty_now(u_tags.u_arrays.dirty_q[u_tags.stage2.set]),
+    .bits_held({u_tags.u_arrays.valid_q[u_tags.stage2.set],
+                u_tags.u_arrays.dirty_q[u_tags.stage2.set]}),
+    .bits_pending(u_tags.u_arrays.update_q),
     .tag_we(u_tags.tag_we),
     .tag_wdata(u_tags.tag_wdata),
     .new_hit(u_tags.stage2.op == ndp_flow_pkg::OP_NEW && u_tags.cmd_valid),

@@ -40,14 +40,20 @@ module ndp_flow_arrays
 
   logic      [ WAYS-1:0] valid_q         [CACHE_SETS];
   logic      [ WAYS-1:0] dirty_q         [CACHE_SETS];
+  set_bits_t             read_bits_q;      // the compare set's word, read a cycle ahead
+  set_bits_t             settled_bits;
+  set_bits_t             seen_bits;
+  bits_update_t          update;
+  bits_update_t          update_q;         // written to the bits in this cycle
+  bits_update_t          update_qq;        // written in the last cycle, after the read ahead
   set_tag_t              tag_rdata;
   set_meta_t             meta_rdata;
   logic                  tag_we_prev;
-  logic      [SET_W-1:0] tag_waddr_prev;
   set_tag_t              tag_wdata_prev;
   logic                  meta_we_prev;
-  logic      [SET_W-1:0] meta_waddr_prev;
   set_meta_t             meta_wdata_prev;
+  logic                  same_set_q;       // the compare set is written in this cycle
+  logic                  prev_set_q;       // the compare set was written in the last cycle
 
   // RAMS
   ndp_ram_1r1w #(
@@ -87,77 +93,103 @@ module ndp_flow_arrays
   end
 
   always_ff @(posedge clk) begin
-    tag_waddr_prev  <= waddr;
     tag_wdata_prev  <= tag_wdata;
-    meta_waddr_prev <= waddr;
     meta_wdata_prev <= meta_wdata;
   end
 
   // BYPASS
   // The arrays return the word as it was two writes ago, so the write of this
-  // cycle and of the previous cycle are merged here.
+  // cycle and of the previous cycle are merged here. The set compares are made
+  // a cycle ahead against the set being read, which the set pipeline passes
+  // on as the next compare set, as it passes the compare set on as the next
+  // write address.
+  always_ff @(posedge clk) begin
+    same_set_q <= compare_set == raddr;
+    prev_set_q <= waddr == raddr;
+  end
+
   always_comb begin
     tag = tag_rdata;
-    if (tag_we_prev && tag_waddr_prev == compare_set) begin
+    if (tag_we_prev && prev_set_q) begin
       tag = tag_wdata_prev;
     end
-    if (tag_we && waddr == compare_set) begin
+    if (tag_we && same_set_q) begin
       tag = tag_wdata;
     end
     meta = meta_rdata;
-    if (meta_we_prev && meta_waddr_prev == compare_set) begin
+    if (meta_we_prev && prev_set_q) begin
       meta = meta_wdata_prev;
     end
-    if (meta_we && waddr == compare_set) begin
+    if (meta_we && same_set_q) begin
       meta = meta_wdata;
     end
   end
 
-  // valid and dirty bits as they will be after this cycle's updates
-  always_comb begin
-    valid = valid_q[compare_set];
-    dirty = dirty_q[compare_set];
-    if (fill_en && fill_set == compare_set) begin
-      valid[fill_way] = 1'b1;
-      dirty[fill_way] = fill_dirty;
-    end
-    if (retire_en && retire_set == compare_set) begin
-      valid[retire_way] = 1'b0;
-      dirty[retire_way] = 1'b0;
-    end
-    if (mark_a_en && mark_a_entry[ENTRY_W-1:2] == compare_set) begin
-      dirty[mark_a_entry[1:0]] = 1'b1;
-    end
-    if (mark_b_en && mark_b_entry[ENTRY_W-1:2] == compare_set) begin
-      dirty[mark_b_entry[1:0]] = 1'b1;
-    end
-    if (clear) begin
-      valid = '0;
-      dirty = '0;
+  // VALID AND DIRTY BITS
+  // The word of a set is read with the RAMs, a cycle ahead of the compare, and
+  // the updates are written a cycle late. Both keep the wide select and the
+  // write decode of every set off the decide stage's loop through the
+  // victim choice and the fill. The compare stage applies the updates that
+  // the word read ahead has not seen, and then those of this cycle.
+  assign update = '{
+      fill_en: fill_en,
+      fill_set: fill_set,
+      fill_way: fill_way,
+      fill_dirty: fill_dirty,
+      retire_en: retire_en,
+      retire_set: retire_set,
+      retire_way: retire_way,
+      mark_a_en: mark_a_en,
+      mark_a_entry: mark_a_entry,
+      mark_b_en: mark_b_en,
+      mark_b_entry: mark_b_entry,
+      clear: clear
+  };
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      update_q  <= '0;
+      update_qq <= '0;
+    end else begin
+      update_q  <= update;
+      update_qq <= update_q;
     end
   end
 
-  // VALID AND DIRTY BITS
   always_ff @(posedge clk) begin
-    if (!rst_n || clear) begin
+    read_bits_q.valid <= valid_q[raddr];
+    read_bits_q.dirty <= dirty_q[raddr];
+  end
+
+  // bits as they will be after this cycle's updates
+  always_comb begin
+    settled_bits = bits_stored(bits_stored(read_bits_q, compare_set, update_qq), compare_set,
+                               update_q);
+    seen_bits    = bits_seen(settled_bits, compare_set, update);
+    valid        = seen_bits.valid;
+    dirty        = seen_bits.dirty;
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || update_q.clear) begin
       for (int s = 0; s < CACHE_SETS; s++) begin
         valid_q[s] <= '0;
         dirty_q[s] <= '0;
       end
     end else begin
-      if (mark_a_en) begin
-        dirty_q[mark_a_entry[ENTRY_W-1:2]][mark_a_entry[1:0]] <= 1'b1;
+      if (update_q.mark_a_en) begin
+        dirty_q[update_q.mark_a_entry[ENTRY_W-1:2]][update_q.mark_a_entry[1:0]] <= 1'b1;
       end
-      if (mark_b_en) begin
-        dirty_q[mark_b_entry[ENTRY_W-1:2]][mark_b_entry[1:0]] <= 1'b1;
+      if (update_q.mark_b_en) begin
+        dirty_q[update_q.mark_b_entry[ENTRY_W-1:2]][update_q.mark_b_entry[1:0]] <= 1'b1;
       end
-      if (retire_en) begin
-        valid_q[retire_set][retire_way] <= 1'b0;
-        dirty_q[retire_set][retire_way] <= 1'b0;
+      if (update_q.retire_en) begin
+        valid_q[update_q.retire_set][update_q.retire_way] <= 1'b0;
+        dirty_q[update_q.retire_set][update_q.retire_way] <= 1'b0;
       end
-      if (fill_en) begin
-        valid_q[fill_set][fill_way] <= 1'b1;
-        dirty_q[fill_set][fill_way] <= fill_dirty;
+      if (update_q.fill_en) begin
+        valid_q[update_q.fill_set][update_q.fill_way] <= 1'b1;
+        dirty_q[update_q.fill_set][update_q.fill_way] <= update_q.fill_dirty;
       end
     end
   end

@@ -143,6 +143,79 @@ package ndp_flow_pkg;
     logic [SET_W-1:0]    pin_evt_set;
   } tags_out_t;
 
+  // VALID AND DIRTY BITS OF A SET
+  typedef struct packed {
+    logic [WAYS-1:0] valid;
+    logic [WAYS-1:0] dirty;
+  } set_bits_t;
+
+  // updates of the valid and dirty bits in one cycle
+  typedef struct packed {
+    logic               fill_en;
+    logic [SET_W-1:0]   fill_set;
+    logic [1:0]         fill_way;
+    logic               fill_dirty;
+    logic               retire_en;
+    logic [SET_W-1:0]   retire_set;
+    logic [1:0]         retire_way;
+    logic               mark_a_en;
+    logic [ENTRY_W-1:0] mark_a_entry;
+    logic               mark_b_en;
+    logic [ENTRY_W-1:0] mark_b_entry;
+    logic               clear;
+  } bits_update_t;
+
+  // A set's bits after one cycle's updates as the registers take them. The
+  // decide stage sees the same cycle's updates in another order (bits_seen),
+  // and each keeps the order it has always had.
+  function automatic set_bits_t bits_stored(input set_bits_t bits, input logic [SET_W-1:0] set,
+                                            input bits_update_t update);
+    set_bits_t next;
+    next = bits;
+    if (update.mark_a_en && update.mark_a_entry[ENTRY_W-1:2] == set) begin
+      next.dirty[update.mark_a_entry[1:0]] = 1'b1;
+    end
+    if (update.mark_b_en && update.mark_b_entry[ENTRY_W-1:2] == set) begin
+      next.dirty[update.mark_b_entry[1:0]] = 1'b1;
+    end
+    if (update.retire_en && update.retire_set == set) begin
+      next.valid[update.retire_way] = 1'b0;
+      next.dirty[update.retire_way] = 1'b0;
+    end
+    if (update.fill_en && update.fill_set == set) begin
+      next.valid[update.fill_way] = 1'b1;
+      next.dirty[update.fill_way] = update.fill_dirty;
+    end
+    if (update.clear) begin
+      next = '0;
+    end
+    return next;
+  endfunction
+
+  function automatic set_bits_t bits_seen(input set_bits_t bits, input logic [SET_W-1:0] set,
+                                          input bits_update_t update);
+    set_bits_t next;
+    next = bits;
+    if (update.fill_en && update.fill_set == set) begin
+      next.valid[update.fill_way] = 1'b1;
+      next.dirty[update.fill_way] = update.fill_dirty;
+    end
+    if (update.retire_en && update.retire_set == set) begin
+      next.valid[update.retire_way] = 1'b0;
+      next.dirty[update.retire_way] = 1'b0;
+    end
+    if (update.mark_a_en && update.mark_a_entry[ENTRY_W-1:2] == set) begin
+      next.dirty[update.mark_a_entry[1:0]] = 1'b1;
+    end
+    if (update.mark_b_en && update.mark_b_entry[ENTRY_W-1:2] == set) begin
+      next.dirty[update.mark_b_entry[1:0]] = 1'b1;
+    end
+    if (update.clear) begin
+      next = '0;
+    end
+    return next;
+  endfunction
+
   // NEW LOOKUP WINDOW
   localparam int NEW_DEPTH = 4;
   localparam int NEW_PTR_W = 3;
