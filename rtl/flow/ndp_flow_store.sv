@@ -105,6 +105,7 @@ module ndp_flow_store
   logic                      fill_read;
   logic                      out_issue;
   logic                      fill_write;
+  logic                      fill_bank;      // copy of fill_write for the bank selects
   cmd_t                      fill_q;
   logic                      result_valid;
   cmd_t                      result_q;
@@ -231,25 +232,18 @@ module ndp_flow_store
   assign from_record        = fill_q.kind inside {FILL_FOUND, FILL_MERGE};
 
   always_comb begin
-    tcp_en      = 1'b0;
-    tcp_we      = 1'b0;
-    tcp_addr    = head.entry;
-    tcp_wdata   = tcp_data.ctx;
-    state_en    = 1'b0;
-    state_we    = 1'b0;
-    state_wdata = tcp_data.state;
+    tcp_en   = 1'b0;
+    tcp_we   = 1'b0;
+    state_en = 1'b0;
+    state_we = 1'b0;
     if (fill_write) begin
-      tcp_en      = 1'b1;
-      tcp_we      = 1'b1;
-      tcp_addr    = fill_q.entry;
-      tcp_wdata   = from_record ? fill_record.tcp : '0;
-      state_en    = 1'b1;
-      state_we    = 1'b1;
-      state_wdata = fill_q.state;
+      tcp_en   = 1'b1;
+      tcp_we   = 1'b1;
+      state_en = 1'b1;
+      state_we = 1'b1;
     end else if (tcp_fire) begin
       tcp_en   = tcp_data.ctx_en;
       tcp_we   = 1'b1;
-      tcp_addr = tcp_data.entry;
       state_en = tcp_data.state_en;
       state_we = 1'b1;
     end else if (fill_read || (out_issue && head.read_ctx)) begin
@@ -259,24 +253,47 @@ module ndp_flow_store
   end
 
   always_comb begin
+    tcp_addr    = head.entry;
+    tcp_wdata   = tcp_data.ctx;
+    state_wdata = tcp_data.state;
+    if (fill_bank) begin
+      tcp_addr    = fill_q.entry;
+      tcp_wdata   = from_record ? fill_record.tcp : '0;
+      state_wdata = fill_q.state;
+    end else if (tcp_fire) begin
+      tcp_addr = tcp_data.entry;
+    end
+  end
+
+  always_comb begin
     for (int d = 0; d < 2; d++) begin
-      scan_en[d]    = 1'b0;
-      scan_we[d]    = 1'b0;
-      scan_addr[d]  = head.entry;
-      scan_wdata[d] = sctx.st_data;
+      scan_en[d] = 1'b0;
+      scan_we[d] = 1'b0;
       if (fill_write) begin
-        scan_en[d]    = 1'b1;
-        scan_we[d]    = 1'b1;
-        scan_addr[d]  = fill_q.entry;
-        scan_wdata[d] = from_record ? fill_record.scan.dir[d] : fresh_scan;
+        scan_en[d] = 1'b1;
+        scan_we[d] = 1'b1;
       end else if (st_fire && sctx.st_dir == 1'(d)) begin
-        scan_en[d]   = 1'b1;
-        scan_we[d]   = 1'b1;
-        scan_addr[d] = sctx.st_entry;
+        scan_en[d] = 1'b1;
+        scan_we[d] = 1'b1;
       end else if (fill_read) begin
         scan_en[d] = 1'b1;
       end else if (ld_fire && sctx.ld_dir == 1'(d)) begin
-        scan_en[d]   = 1'b1;
+        scan_en[d] = 1'b1;
+      end
+    end
+  end
+
+  // A load is never taken beside a fill read, which reads at the head entry.
+  always_comb begin
+    for (int d = 0; d < 2; d++) begin
+      scan_addr[d]  = head.entry;
+      scan_wdata[d] = sctx.st_data;
+      if (fill_bank) begin
+        scan_addr[d]  = fill_q.entry;
+        scan_wdata[d] = from_record ? fill_record.scan.dir[d] : fresh_scan;
+      end else if (st_fire && sctx.st_dir == 1'(d)) begin
+        scan_addr[d] = sctx.st_entry;
+      end else if (ld_fire && sctx.ld_dir == 1'(d)) begin
         scan_addr[d] = sctx.ld_entry;
       end
     end
@@ -331,6 +348,14 @@ module ndp_flow_store
       result_valid <= out_issue;
       ld_pending   <= ld_fire;
     end
+  end
+
+  // The address and write data selects take a copy of fill_write without a
+  // reset, so that synthesis keeps it apart from the one that the enables
+  // and readies read. The copy follows fill_read from the second cycle of
+  // reset on, and the enables keep the banks idle until then.
+  always_ff @(posedge clk) begin
+    fill_bank <= fill_read;
   end
 
   always_ff @(posedge clk) begin
