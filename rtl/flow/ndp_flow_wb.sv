@@ -127,11 +127,12 @@ module ndp_flow_wb
   logic                            aw_fire;
   logic                            aw_load;
   logic          [   WB_SLOTS-1:0] send_first;
-  logic          [   WB_SLOTS-1:0] aw_slot;
-  logic          [   BUCKET_W+1:0] aw_row;      // bucket and data way
-  logic                            aw_tag;
-  logic          [AXI_ADDR_W-1:0] aw_base;
-  logic          [AXI_ADDR_W-1:0] aw_offset;
+  logic          [AXI_ADDR_W-1:0] first_addr     [WB_SLOTS];  // record's, or tag's of a retire slot
+  logic          [     BUCKET_W:0] engine_row;  // bucket and beat of the data way
+  logic          [AXI_ADDR_W-1:0] engine_tag_addr;
+  logic          [AXI_ADDR_W-1:0] engine_end_addr;
+  logic          [AXI_ADDR_W-1:0] clear_addr;
+  logic          [AXI_ADDR_W-1:0] aw_next;
   logic          [AXI_ADDR_W-1:0] awaddr_q;
   logic          [   WB_SLOTS-1:0] hold_q;
   logic                            free_valid;
@@ -373,41 +374,52 @@ module ndp_flow_wb
   // The address is held in a register, so the arbiter's address slice is fed
   // from a flop. It is loaded whenever the engine can start, with that of the
   // slot to send or else of the next bucket to clear, and as each address of
-  // a record's slot is taken, with the next one. The slot's fields are
-  // selected by the one-hot send pick.
+  // a record's slot is taken, with the next one.
   assign aw_load = engine_free || (engine_q == E_RECORD0 && aw_fire) ||
                    (engine_q == E_RECORD1 && aw_fire && slot_table_q[engine_slot_q]);
 
+  // The first address of every slot is summed ahead of the send pick, which
+  // then only selects it. The later addresses of a record's slot are those of
+  // the engine's slot.
   always_comb begin
-    send_first = send_req & (~send_req + WB_SLOTS'(1));
-    aw_slot    = (engine_q inside {E_RECORD0, E_RECORD1}) ? WB_SLOTS'(1) << engine_slot_q :
-                                                           send_first;
-    aw_row     = '0;
-    aw_tag     = engine_q inside {E_RECORD0, E_RECORD1};
     for (int s = 0; s < WB_SLOTS; s++) begin
-      if (aw_slot[s]) begin
-        aw_row |= {slot_bucket_q[s], slot_dway_q[s]};
-        aw_tag |= slot_retire_q[s];
+      if (slot_retire_q[s]) begin
+        first_addr[s] = cfg.bucket_base +
+                        (AXI_ADDR_W'({slot_bucket_q[s], slot_dway_q[s][1]}) << 6);
+      end else begin
+        first_addr[s] = cfg.record_base +
+                        (AXI_ADDR_W'({slot_bucket_q[s], slot_dway_q[s]}) << 7);
       end
     end
+  end
+
+  assign engine_row      = {slot_bucket_q[engine_slot_q], slot_dway_q[engine_slot_q][1]};
+  assign engine_tag_addr = cfg.bucket_base + (AXI_ADDR_W'(engine_row) << 6);
+  assign engine_end_addr = {cfg.end_base[AXI_ADDR_W-1:6], 6'd0} +
+                           (AXI_ADDR_W'(engine_row[BUCKET_W:2]) << 6);
+  assign clear_addr      = cfg.bucket_base + (AXI_ADDR_W'(clear_index_q) << 7);
+
+  always_comb begin
+    send_first = send_req & (~send_req + WB_SLOTS'(1));
+    aw_next    = '0;
     if (engine_q == E_RECORD0 && slot_table_q[engine_slot_q]) begin
-      aw_base   = {cfg.end_base[AXI_ADDR_W-1:6], 6'd0};
-      aw_offset = AXI_ADDR_W'(aw_row[BUCKET_W+1:3]) << 6;
-    end else if (!aw_tag && !send_any) begin
-      aw_base   = cfg.bucket_base;
-      aw_offset = AXI_ADDR_W'(clear_index_q) << 7;
-    end else if (aw_tag) begin
-      aw_base   = cfg.bucket_base;
-      aw_offset = AXI_ADDR_W'(aw_row[BUCKET_W+1:1]) << 6;
+      aw_next = engine_end_addr;
+    end else if (engine_q inside {E_RECORD0, E_RECORD1}) begin
+      aw_next = engine_tag_addr;
+    end else if (send_any) begin
+      for (int s = 0; s < WB_SLOTS; s++) begin
+        if (send_first[s]) begin
+          aw_next |= first_addr[s];
+        end
+      end
     end else begin
-      aw_base   = cfg.record_base;
-      aw_offset = AXI_ADDR_W'(aw_row) << 7;
+      aw_next = clear_addr;
     end
   end
 
   always_ff @(posedge clk) begin
     if (aw_load) begin
-      awaddr_q <= aw_base + aw_offset;
+      awaddr_q <= aw_next;
     end
   end
 
