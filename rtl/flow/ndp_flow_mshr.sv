@@ -58,6 +58,8 @@ module ndp_flow_mshr
   assign timeouts = '{est: cfg.timeout_est, syn: cfg.timeout_syn, closed: cfg.timeout_closed};
 
   localparam int COUNT_W = PARK_W + 1;
+  localparam int SUM_LSB = 6;              // read addresses below are the base's own
+  localparam int SUM_MSB = BUCKET_W + 8;   // highest bit that a record offset reaches
 
   // PER MSHR
   logic        [     MSHRS-1:0] mshr_valid;
@@ -136,7 +138,17 @@ module ndp_flow_mshr
   logic        [AXI_ADDR_W-1:0] ar_addr;
   logic                         ar_is_bucket;
   logic                         ar_is_ends;
-  logic        [  BUCKET_W+1:0] ar_row;      // bucket and candidate way of the grant
+  logic        [AXI_ADDR_W-1:0] ar_base      [MSHRS];
+  logic        [AXI_ADDR_W-1:0] ar_offset    [MSHRS];
+  logic        [ SUM_MSB+1:SUM_LSB] ar_sum   [MSHRS];  // with its carry
+  logic        [ SUM_MSB+1:SUM_LSB] ar_low;
+  logic        [AXI_ADDR_W-1:0] end_base;
+  logic        [AXI_ADDR_W-1:SUM_MSB+1] ar_high;
+  logic        [   SUM_LSB-1:0] ar_base_low;
+  logic        [AXI_ADDR_W-1:SUM_MSB+1] bucket_high_next;
+  logic        [AXI_ADDR_W-1:SUM_MSB+1] record_high_next;
+  logic        [AXI_ADDR_W-1:SUM_MSB+1] end_high_next;
+  logic        [AXI_ADDR_W-1:SUM_MSB+1] ar_high_next;
 
   // RESOLVER
   logic                         res2_valid;
@@ -442,25 +454,56 @@ module ndp_flow_mshr
   );
 
   // DRAM READS
-  // The address is formed ahead of the read channel's register.
+  // The address is formed ahead of the read channel's register. Every MSHR
+  // sums the bits that its offset reaches ahead of the grant, which selects
+  // the sum and takes its carry into the upper bits of the base.
+  assign end_base = {cfg.end_base[AXI_ADDR_W-1:6], 6'd0};
+
+  always_comb begin
+    for (int m = 0; m < MSHRS; m++) begin
+      if (ar_bucket[m]) begin
+        ar_base[m]   = cfg.bucket_base;
+        ar_offset[m] = AXI_ADDR_W'(bucket_q[m]) << 7;
+      end else if (ar_ends[m]) begin
+        ar_base[m]   = end_base;
+        ar_offset[m] = AXI_ADDR_W'(bucket_q[m][BUCKET_W-1:1]) << 6;
+      end else begin
+        ar_base[m]   = cfg.record_base;
+        ar_offset[m] = AXI_ADDR_W'({bucket_q[m], cand_q[m]}) << 7;
+      end
+      ar_sum[m] = {1'b0, ar_base[m][SUM_MSB:SUM_LSB]} + {1'b0, ar_offset[m][SUM_MSB:SUM_LSB]};
+    end
+  end
+
+  assign bucket_high_next = cfg.bucket_base[AXI_ADDR_W-1:SUM_MSB+1] + 1'b1;
+  assign record_high_next = cfg.record_base[AXI_ADDR_W-1:SUM_MSB+1] + 1'b1;
+  assign end_high_next    = end_base[AXI_ADDR_W-1:SUM_MSB+1] + 1'b1;
+
   always_comb begin
     ar_is_bucket = 1'b0;
     ar_is_ends   = 1'b0;
-    ar_row       = '0;
+    ar_low       = '0;
     for (int m = 0; m < MSHRS; m++) begin
       if (ar_gnt[m]) begin
         ar_is_bucket |= ar_bucket[m];
         ar_is_ends   |= ar_ends[m];
-        ar_row       |= {bucket_q[m], cand_q[m]};
+        ar_low       |= ar_sum[m];
       end
     end
     if (ar_is_bucket) begin
-      ar_addr = cfg.bucket_base + (AXI_ADDR_W'(ar_row[BUCKET_W+1:2]) << 7);
+      ar_high      = cfg.bucket_base[AXI_ADDR_W-1:SUM_MSB+1];
+      ar_high_next = bucket_high_next;
+      ar_base_low  = cfg.bucket_base[SUM_LSB-1:0];
     end else if (ar_is_ends) begin
-      ar_addr = {cfg.end_base[AXI_ADDR_W-1:6], 6'd0} + (AXI_ADDR_W'(ar_row[BUCKET_W+1:3]) << 6);
+      ar_high      = end_base[AXI_ADDR_W-1:SUM_MSB+1];
+      ar_high_next = end_high_next;
+      ar_base_low  = end_base[SUM_LSB-1:0];
     end else begin
-      ar_addr = cfg.record_base + (AXI_ADDR_W'(ar_row) << 7);
+      ar_high      = cfg.record_base[AXI_ADDR_W-1:SUM_MSB+1];
+      ar_high_next = record_high_next;
+      ar_base_low  = cfg.record_base[SUM_LSB-1:0];
     end
+    ar_addr = {ar_low[SUM_MSB+1] ? ar_high_next : ar_high, ar_low[SUM_MSB:SUM_LSB], ar_base_low};
   end
 
   ndp_flow_read u_read (
