@@ -38,9 +38,13 @@ module ndp_flow_arrays
     input logic               clear
 );
 
+  localparam int GROUP_W = 5;   // low set bits that the compare stage selects by
+  localparam int GROUP = 1 << GROUP_W;
+
   logic      [ WAYS-1:0] valid_q         [CACHE_SETS];
   logic      [ WAYS-1:0] dirty_q         [CACHE_SETS];
-  set_bits_t             read_bits_q;      // the compare set's word, read a cycle ahead
+  set_bits_t             read_group_q    [GROUP];  // sets sharing the compare set's upper bits
+  set_bits_t             read_bits;
   set_bits_t             settled_bits;
   set_bits_t             seen_bits;
   bits_update_t          update;
@@ -126,11 +130,13 @@ module ndp_flow_arrays
   end
 
   // VALID AND DIRTY BITS
-  // The word of a set is read with the RAMs, a cycle ahead of the compare, and
-  // the updates are written a cycle late. Both keep the wide select and the
-  // write decode of every set off the decide stage's loop through the
-  // victim choice and the fill. The compare stage applies the updates that
-  // the word read ahead has not seen, and then those of this cycle.
+  // The words are read with the RAMs, a cycle ahead of the compare, and the
+  // updates are written a cycle late. Both keep the wide select and the write
+  // decode of every set off the decide stage's loop through the victim choice
+  // and the fill. The read ahead takes the group of sets that share the upper
+  // bits of the set being read, so that the late read address selects over
+  // fewer levels, and the compare stage picks its set from the group. It then
+  // applies the updates that the read has not seen, and those of this cycle.
   assign update = '{
       fill_en: fill_en,
       fill_set: fill_set,
@@ -157,13 +163,17 @@ module ndp_flow_arrays
   end
 
   always_ff @(posedge clk) begin
-    read_bits_q.valid <= valid_q[raddr];
-    read_bits_q.dirty <= dirty_q[raddr];
+    for (int g = 0; g < GROUP; g++) begin
+      read_group_q[g].valid <= valid_q[{raddr[SET_W-1:GROUP_W], GROUP_W'(g)}];
+      read_group_q[g].dirty <= dirty_q[{raddr[SET_W-1:GROUP_W], GROUP_W'(g)}];
+    end
   end
+
+  assign read_bits = read_group_q[compare_set[GROUP_W-1:0]];
 
   // bits as they will be after this cycle's updates
   always_comb begin
-    settled_bits = bits_stored(bits_stored(read_bits_q, compare_set, update_qq), compare_set,
+    settled_bits = bits_stored(bits_stored(read_bits, compare_set, update_qq), compare_set,
                                update_q);
     seen_bits    = bits_seen(settled_bits, compare_set, update);
     valid        = seen_bits.valid;
