@@ -217,7 +217,11 @@ class Bench:
         return cycles.count()
 
     async def start(self):
-        # reset low before the first edge, so no checker samples rst_n at its random initial value
+        # Reset low before the first edge, so no checker samples rst_n at its random initial
+        # value. It is driven high for a moment first, because the stream models start their
+        # own loops only on a reset edge, which a random initial 0 would not give.
+        self.dut.rst_n.value = 1
+        await Timer(1, unit="ns")
         self.dut.rst_n.value = 0
         cycles.start(self.dut.clk)
         await self.reset()

@@ -20,10 +20,12 @@ module ndp_top_chk
 
   // NOTHING TAKEN OR OFFERED IN RESET
   // Synchronous reset clears the flops at the first edge with rst_n low, so
-  // the rule holds from the second cycle of reset on.
+  // the rule holds from the second cycle of reset on. A sequence of two
+  // sampled edges is used, because $past has no sample before the first edge
+  // and would read the simulator's initial value.
   a_reset_quiet :
   assert property (@(posedge clk)
-    !rst_n && $past(!rst_n) |-> !s_axis_rx_tready && !s_axil_awready && !s_axil_wready && !s_axil_arready
+    !rst_n ##1 !rst_n |-> !s_axis_rx_tready && !s_axil_awready && !s_axil_wready && !s_axil_arready
                && !m_axis_tx_tvalid && !m_axis_alert_tvalid && !m_axi_awvalid && !m_axi_wvalid
                && !m_axi_arvalid && !m_axi_bready && !m_axi_rready);
 
