@@ -1708,3 +1708,96 @@ these changes.
        follows is walked, one option per pipeline stage over eight stages,
        one frame per beat.
      - ``test_traffic.MinSizeLineRateTest``, ``test_targets.CachedLatencyTest``
+
+Review of the reset state of a new connection
+---------------------------------------------
+
+The SYN-ACK's verdict cleared a new connection's reset state as the SYN's
+did, so a late SYN-ACK undid what earlier verdicts of the connection had
+set. The plan that replaced the rule (an open notice from ndp_tcp when rule
+1 reopens a flow, and an open mark per entry in ndp_act that the first
+verdict of either direction takes) was reviewed before its RTL by two
+reviewers who had only the requirements, the specification and the changed
+plan. Three of their faults (D99, D100 and D101) turned out to be orders the
+design already keeps but the specification did not state, and the text now
+states them. D104 is listed in the known issues. The remark that the job's
+scan-part reset bit shares its name with the dispatcher's fresh bit was not
+taken, because the bit keeps its meaning for the dispatcher and the engines
+and ndp_act no longer reads it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 40 8 30 17
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - D99
+     - A reset verdict's pin is released before its reset-flow command takes
+       a pin of its own, and a new SYN looked up in between holds the only
+       pin, opens a new connection and is then closed by the old command.
+     - major
+     - No change to the design. ndp_act commits the verdict, and releases
+       its pin, only after ndp_flow has accepted the command, and ndp_flow
+       takes the command into the set pipeline, where it takes its pin,
+       when it accepts it. Ordering and collisions states this.
+     - ``test_reopen.ReopenAfterResetTest``,
+       ``test_flow.ReconnectAfterResetRuleTest``
+   * - D100
+     - A first verdict waiting in ndp_act's commit stage for an RST request
+       slot leaves the verdict behind it with a stale read of the mark, so
+       the SYN clears the reset bit again after the SYN-ACK's reset.
+     - major
+     - No change to the design. A verdict reads the mark and the reset bit
+       in the cycle in which it moves into the commit stage, which is the
+       cycle in which the verdict ahead of it commits, with that commit's
+       writes forwarded. Ordering and collisions states this.
+     - ``test_reopen.ResetBeforeSynAckTest``, ``a_mark_notice_commit``
+   * - D101
+     - A fill of the entry applied after the open notice would clear the
+       mark and load the old connection's ends.
+     - minor
+     - ndp_act takes fill notices without a queue when the record store
+       writes the entry, and the SYN's replay reads the entry after that
+       write, so the fill comes first. Stated, and asserted for one cycle.
+     - ``a_mark_fill_notice``, ``test_reopen.LateSynAckEvictTest``
+   * - D102
+     - Drops of ndp_tcp, the dispatcher's freed held segments and other
+       frame commands could take the mark and load an old N if they passed
+       ndp_act's look-up after the notice.
+     - major
+     - Only verdicts of tracked jobs read or write the reset bit, the ends
+       and the mark. Frame commands are counted and release their pins.
+       Every pin is released by ndp_act. Stated in Reset state of a flow.
+     - ``test_reopen_random``
+   * - D103
+     - The text said that a forwarded segment moves its end forward only,
+       which read against an end left over from the old connection would
+       keep a new SYN's end behind it.
+     - minor
+     - A forwarded segment whose end is not valid sets it to its own end,
+       as the design already did. Stated.
+     - ``test_reopen.SynAckBeforeSynTest``
+   * - D104
+     - A SYN with RST and without ACK on a closed flow raises an open notice
+       but becomes no job, so the mark outlives the reopen.
+     - minor
+     - The mark is harmless on a closed flow. An ends query of a marked
+       entry answers no ends. The classing of that segment, which differs
+       from TCP classes, is listed in the known issues.
+     - ``test_segend.query_of_open_entry``
+   * - D105
+     - The outcome text said that the reverse direction's first verdict sets
+       S's end, which a forwarded RST does not, and left out the FIN of the
+       SYN's end. The plan also left the mark's storage, reset value and
+       writers open, and gave no number for the job path.
+     - minor
+     - Text corrected. The mark is a flop vector cleared by reset. A notice
+       sets it and a fill or the first verdict clears it, and no two of
+       them name one entry in a cycle. The shortest job path to ndp_act's
+       look-up is 24 cycles, and no verdict of an entry is looked up within
+       two cycles of its notice.
+     - ``a_mark_fill_commit``, ``a_notice_before_lookup``,
+       ``a_open_once``

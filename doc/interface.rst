@@ -1403,14 +1403,47 @@ their beats leave (the alerts of one verdict take up to 17 beats).
 Reset state of a flow
 ---------------------
 
-ndp_act keeps, per cache entry, a reset bit and, per direction, the end of
-the last forwarded segment (sequence of its last byte + 1, SYN and FIN
-included) with a valid bit. A fill of the entry clears the reset bit and
-loads each end as the record's end code says (see DRAM layout), and a merge
-loads the ends kept with the record in the write-back buffer. An entry
-installed for a new flow or a pickup starts with no end. The SYN job of a
-new connection clears the reset bit and both valid bits before it is
-decided.
+ndp_act keeps, per cache entry, a reset bit, an open mark and, per
+direction, the end of the last forwarded segment (sequence of its last
+byte + 1, SYN and FIN included) with a valid bit. Only verdicts of tracked
+jobs read or write them. Frame commands of ndp_parse, ndp_tcp and the
+dispatcher (drops, freed or covered held segments, host frames) are counted
+and release their pins, and touch no reset state. A fill of the entry clears
+the reset bit and the open mark and loads each end as the record's end code
+says (see DRAM layout), and a merge loads the ends kept with the record in
+the write-back buffer. An entry installed for a new flow or a pickup starts
+with no end. Reset clears every open mark.
+
+After ndp_tcp classes a SYN as a new connection (TCP classes, rule 1), the
+first verdict of a tracked job of the flow, of either direction, clears the
+reset bit and both valid bits before it is decided. No other verdict clears
+them. The clear therefore comes once, ahead of the connection's first
+verdict, whichever direction is decided first, and no later verdict of the
+connection undoes what an earlier one set. ndp_tcp marks the new connection
+with an open notice, a registered entry index that ndp_act always takes. The
+notice is raised in the cycle in which the reopened segment leaves ndp_tcp,
+whether it becomes a job or a frame command, and sets the entry's open mark
+at the next clock edge. The verdict that finds the mark set is the
+connection's first. Its commit clears the mark, and it is decided against the
+cleared state like any other verdict. A query for the ends of a marked entry
+(below) is answered with both ends not valid. The two orders of a client C
+and a server S give these outcomes:
+
+* The SYN is decided first. It clears, and when forwarded sets C's end to
+  its initial sequence number + 1 plus its data and FIN. Later verdicts of
+  either direction, the SYN-ACK's included, are decided against the state
+  that earlier ones left. A SYN-ACK decided after C's data leaves C's end
+  where C's verdicts put it. A SYN-ACK that ndp_tcp classed before the
+  reset-flow command of a reset verdict reached it, and that is decided
+  after that verdict, takes ``RESET_FLOW``, and the reset bit stays set (one
+  classed after the command takes ``CLOSED`` in ndp_tcp).
+* A verdict of S is decided first (the SYN-ACK, or an honoured RST of S). It
+  clears, and when forwarded with data, SYN or FIN sets S's end. The SYN's
+  verdict, decided later, clears nothing. It sets C's end when forwarded and
+  takes ``RESET_FLOW`` if a reset verdict of the connection came before it.
+* When the tuple's old connection ended with a reset verdict, the new
+  connection's first verdict clears that reset bit, whichever direction it
+  belongs to.
 
 Every job carries the N of its direction as ndp_tcp found it before the
 segment, when the direction was synchronized by then. The SYN that opens a
@@ -1419,8 +1452,9 @@ a direction of an established flow seen for the first time, is synchronized
 by its first segment with N equal to that segment's sequence number. When a
 verdict of a tracked job finds its direction's end not valid and the job
 carries N, the end is loaded with that N and set valid first, whatever the
-verdict. A forwarded segment that carries data, SYN or FIN then moves its
-direction's end forward only (modulo 2^32) and sets it valid. A forwarded
+verdict. A forwarded segment that carries data, SYN or FIN then sets its
+direction's end to the segment's end if the end is still not valid, and
+otherwise moves it forward only (modulo 2^32). A forwarded
 RST, and a forwarded segment without data, SYN or FIN (a pure ACK), leave
 the end as it is, and so do other verdicts. After a pickup, a segment
 dropped by a rule therefore leaves the end at its own sequence number, which
@@ -1435,8 +1469,11 @@ gives both ends with their valid bits and a changed bit, which is set when
 an end update has changed an end or a valid bit since the fill. It includes
 the end update of every verdict of the flow, because an entry is evicted
 only while no packet pins it and ndp_act queues each verdict's end update
-before the verdict's pin release leaves. ndp_flow sends the fill notice of
-the new flow only after the answer.
+before the verdict's pin release leaves. For an entry whose open mark is
+set, the answer gives both ends not valid, with the changed bit set when
+either was valid, because the clear is due. A mark is still set at a query
+only when the segment that reopened the flow became no job. ndp_flow sends
+the fill notice of the new flow only after the answer.
 
 RST generation
 --------------
@@ -1747,6 +1784,34 @@ Ordering and collisions
 * A reset verdict and later verdicts of the reverse direction: every verdict
   of either direction decided after the reset verdict is dropped; verdicts
   decided before it stand.
+* A reset verdict's pin and its reset-flow command: ndp_act commits the
+  verdict, and releases its pin, only after ndp_flow has taken the command,
+  and ndp_flow takes the command into the set pipeline, where it takes its
+  own pin, when it accepts it. The release enters the set pipeline behind
+  the command, so the entry holds a pin from the reset verdict until
+  ndp_tcp's write for the command lands.
+* A new connection's open notice against the verdicts of its entry. Rule 1
+  takes the SYN only when its own lookup found no other pin on the entry.
+  Every pin is released by ndp_act at the commit of its packet's verdict or
+  frame command, so every verdict of the old connection has been committed
+  before the notice is raised, and every later verdict of the entry belongs
+  to the new connection. The entry stays pinned by the SYN until the SYN's
+  verdict, so no fill comes between the notice and the connection's first
+  verdict. A fill notice is taken by ndp_act without a queue in the cycle
+  in which the record store writes the entry, and the SYN's replay reads
+  the entry after that write, so the fill is applied before the notice.
+* The open notice against the first verdict of its connection: the notice
+  sets the mark at the clock edge after it is raised, and a job leaving
+  ndp_tcp in that cycle reaches ndp_act's look-up no sooner than 24 cycles
+  later (a job without payload of a direction that no engine holds, through
+  the dispatcher's queues, its packet table read, an engine and the verdict
+  FIFO).
+* Verdicts of one entry in ndp_act: a verdict reads the reset bit and the
+  open mark in the cycle in which it moves into the commit stage, which is
+  the cycle in which the verdict ahead of it commits, and the values that
+  commit writes are forwarded. A verdict waiting in the commit stage (for an
+  RST request slot, the reset command's handshake or egress room) therefore
+  leaves no stale read behind it.
 * The RSTs of a reset verdict against the frames of its flow: see RST
   generation.
 * Two table-clear or image-load commands: a command written while the same

@@ -32,6 +32,14 @@ Open faults and ordering costs
   Nothing bounds the list but the parked descriptor store, and a full store
   stalls every lookup (review row D88).
 
+* A SYN with RST and without ACK on a closed flow is dropped as
+  ``RST_INEXACT`` and the flow stays closed, where TCP classes says that
+  rule 1 takes it as a new connection and rule 3 then applies. Its open
+  notice is still raised. The mark it leaves is harmless, because a closed
+  flow has no verdicts until a later SYN reopens it again, but an ends query
+  before then answers no ends, so a record written back then carries end
+  codes that do not match its closed TCP part.
+
 * The two RSTs of a reset verdict on a Mobile IPv6 flow carry the home
   address and the correspondent's address with no extension header. The
   RST to the mobile node reaches it only through its home agent, and the
