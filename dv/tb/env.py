@@ -487,6 +487,17 @@ class NdpTest(uvm_test):
         if scoreboard.errors:
             raise TestFailure(f"{len(scoreboard.errors)} errors, first: {scoreboard.errors[0]}")
 
+    def pair_problems(self, pairs, counts):
+        """Problems of the RST pairs worked out by a test and of the counters it expects; the RST
+        counter is two a pair unless the test set it."""
+        problems = self.env.scoreboard.rst_pair_problems(pairs)
+        counters = self.results["counters"]
+        counts.setdefault(ndp.CNT_RST, 2 * len(pairs))
+        for index, value in counts.items():
+            if counters[index] != value:
+                problems.append(f"counter {index} is {counters[index]}, expected {value}")
+        return problems
+
     def check_counters(self, observed):
         scoreboard = self.env.scoreboard
         expected, flexible = scoreboard.expected_counters(self.bench.model)

@@ -145,13 +145,8 @@ class ReopenTest(NdpTest):
         await super().check()
         scoreboard = self.env.scoreboard
         problems = scoreboard.chosen_problems(self.chosen)
-        problems += scoreboard.rst_pair_problems(self.pairs)
         problems += self.problems
-        counters = self.results["counters"]
-        self.counts.setdefault(ndp.CNT_RST, 2 * len(self.pairs))
-        for index, value in self.counts.items():
-            if counters[index] != value:
-                problems.append(f"counter {index} is {counters[index]}, expected {value}")
+        problems += self.pair_problems(self.pairs, self.counts)
         if problems:
             raise TestFailure(f"{len(problems)} problems, first: {problems[0]}")
 
