@@ -76,6 +76,17 @@ proc emit_path {label corner check path_end} {
   emit "path $label $corner $check slack $slack depth [path_depth $path_end] from $from to $to"
 }
 
+# The path of lowest slack among those found, which come one a path group.
+proc worst_of {path_ends} {
+  set worst [lindex $path_ends 0]
+  foreach path_end $path_ends {
+    if {[get_property $path_end slack] < [get_property $worst slack]} {
+      set worst $path_end
+    }
+  }
+  return $worst
+}
+
 # ROUTED NETS
 # Signal and clock nets with two or more pins, counted with and without wires.
 set routed 0
@@ -103,7 +114,7 @@ foreach corner {WC BC} {
       emit "path worst $corner $check missing"
       continue
     }
-    emit_path worst $corner $check [lindex $ends 0]
+    emit_path worst $corner $check [worst_of $ends]
   }
 }
 
@@ -135,7 +146,7 @@ foreach entry [dict get $named_paths $design] {
     if {[llength $ends] == 0} {
       emit "path $label $corner setup missing"
     } else {
-      emit_path $label $corner setup [lindex $ends 0]
+      emit_path $label $corner setup [worst_of $ends]
     }
   }
 }
