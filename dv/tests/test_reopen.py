@@ -3,7 +3,7 @@ import random
 import pyuvm
 
 from model import frames, layout, ndp, rst
-from model.frames import RSN_CLOSED, RSN_RESET_FLOW, RSN_RULE
+from model.frames import RSN_CLOSED, RSN_RESET_FLOW, RSN_RST_INEXACT, RSN_RULE
 from model.ndp import MASK32
 from tb.env import BUCKET_BASE, CACHE_SETS, RECORD_BASE, NdpTest, TestFailure
 from tb.scoreboard import decode_alert
@@ -385,3 +385,49 @@ class LateSynAckEvictTest(ReopenTest):
         if codes != [CODE_AT_N, CODE_AT_N]:
             self.report(f"flow {flow_id}: end codes {codes} in its record, expected "
                         f"{[CODE_AT_N, CODE_AT_N]}")
+
+
+@pyuvm.test()
+class SynRstReopenTest(ReopenTest):
+    """A connection ends with a reset match of the client. The client then sends a SYN with
+    RST and without ACK on the closed tuple, which is dropped as RST_INEXACT and leaves an
+    open notice with no job behind it, and then a plain SYN. The new connection's SYN,
+    SYN-ACK and ACK are forwarded, so the old reset bit was cleared by its first verdict,
+    and a reset match of the client sends RSTs with both new ends."""
+
+    async def body(self):
+        connection = Connection("10.86.0.1", "10.86.0.2", 43600, 80, rng=random.Random(86))
+        opening = connection.handshake()
+        await self.send(opening)
+        await self.settle()
+        for entry in opening:
+            self.expect(entry, "forward")
+        client_end, server_end = connection.seq
+        first = data(connection, 0, RESET_PAYLOAD)
+        await self.send([first])
+        self.expect(first, "drop", RSN_RULE)
+        self.expect_pair(connection, 0, first, client_end, server_end)
+        await self.settle()
+
+        connection.seq = [0x3000_0000, 0x9000_0000]
+        refused = (connection.build(0, "SR"), connection.port_of(0))
+        await self.send([refused])
+        self.expect(refused, "drop", RSN_RST_INEXACT)
+        await self.settle()
+
+        await self.open_client(connection)
+        answer = synack(connection)
+        acknowledge = (connection.ack(0), connection.port_of(0))
+        await self.send([answer, acknowledge])
+        self.expect(answer, "forward")
+        self.expect(acknowledge, "forward")
+        await self.settle()
+
+        client_end, server_end = connection.seq
+        reset = data(connection, 0, RESET_PAYLOAD)
+        await self.send([reset])
+        self.expect(reset, "drop", RSN_RULE)
+        self.expect_pair(connection, 0, reset, client_end, server_end)
+        await self.settle()
+        self.counts = {RULE_DROPS: 2, RESET_FLOW_DROPS: 0,
+                       ndp.CNT_DROP_BASE + RSN_RST_INEXACT: 1}
