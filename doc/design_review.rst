@@ -1771,7 +1771,7 @@ and ndp_act no longer reads it.
      - Only verdicts of tracked jobs read or write the reset bit, the ends
        and the mark. Frame commands are counted and release their pins.
        Every pin is released by ndp_act. Stated in Reset state of a flow.
-     - ``test_reopen_random``
+     - ``test_reopen_random.ReopenRandomTest``
    * - D103
      - The text said that a forwarded segment moves its end forward only,
        which read against an end left over from the old connection would
@@ -1787,7 +1787,8 @@ and ndp_act no longer reads it.
      - The mark is harmless on a closed flow. An ends query of a marked
        entry answers no ends. The classing of that segment, which differs
        from TCP classes, is listed in the known issues.
-     - ``test_segend.query_of_open_entry``
+     - ``test_segend.query_of_open_entry``,
+       ``test_reopen.SynRstReopenTest``
    * - D105
      - The outcome text said that the reverse direction's first verdict sets
        S's end, which a forwarded RST does not, and left out the FIN of the

@@ -162,6 +162,13 @@ Top-level tests
        carries end code 0 for both directions, and after the refill a reset
        match of the server, with an ACK field that lags the client's N,
        sends RSTs with both Ns
+   * - ``test_reopen.SynRstReopenTest``
+     - a connection ends with a reset match, then a SYN with RST and
+       without ACK on the closed tuple is dropped as ``RST_INEXACT`` with
+       an open notice and no job, and a plain SYN opens a new connection
+       whose SYN, SYN-ACK and ACK are forwarded. A reset match of the client
+       sends RSTs with both new ends. Hits the cover point of a notice with
+       a frame command
    * - ``test_reopen_random.ReopenRandomTest``
      - three tuples, each alone in a bucket of its own cache set, opened
        again in seven rounds with new initial sequence numbers, DRAM reads
