@@ -80,6 +80,18 @@ Open faults and ordering costs
 Verification gaps
 -----------------
 
+* CI runs every test at the runner's seed 1. Over the seeds 1 to 16 of
+  ``test_traffic.RandomMixedTest`` (small build), seeds 11, 12 and 16 stop
+  at time 0 on ``a_read_live`` of the packet-buffer checker. The simulator
+  starts the clock and ``rst_n`` at random values, and when both start at 1
+  it counts a rising edge before the bench drives them, at which the
+  checkers look at the random state. The checkers gate on ``rst_n`` alone,
+  and no start-up guard was built.
+* The reopen tests check the ordering rules of the open notice (the mark set
+  before the first verdict, no verdict of the old connection after it)
+  through their outcomes and the checker's assertions of one-cycle
+  collisions. No test drives a verdict within two cycles of its notice,
+  which the shortest path of 24 cycles does not allow.
 * No test raises a table error while packets wait on the overflow list
   (review row D84).
 * The miss monitor of ``test_misses`` counts an end table read as a record
@@ -225,8 +237,8 @@ CI time
   200,000-cycle IMIX target of both builds and the large build's runs of
   five tests whose small-build runs stay in CI. ``dv/tests/regress_only.txt``
   gives each one's reason, and their lines and cover points do not count
-  towards ``make coverage``. ``.ci/run`` took 1,231 s on two cores with the
-  rest of the suite (commit 313ba30), so these seven would fit the 75
+  towards ``make coverage``. ``.ci/run`` took 1,539 s on two cores with the
+  rest of the suite (commit a2d0090), so these seven would fit the 75
   minutes too. They stay outside for the time they add to each landing.
 * The models give the tests write access to the top level's ports only, so
   a test cannot force an internal signal.
@@ -234,42 +246,50 @@ CI time
 Layout and equivalence
 ----------------------
 
-Layout was run unit by unit with ``make pnr``, each unit tried with two or
-more floorplans or hold margins, on the RTL of the commit that
-``syn/README.rst`` names. The clock was never relaxed. Only ndp_tcp and
-ndp_parse meet every layout figure, so the block does not yet meet the
-layout targets of the requirements. The best figure of each unit:
+Layout was run unit by unit with ``make pnr``, on the RTL of the commit that
+``syn/README.rst`` names for each unit, the same RTL as the delivered one.
+The clock was never relaxed. Only ndp_tcp and ndp_parse meet every layout
+figure, so the block does not yet meet the layout targets of the
+requirements. The best figure of each unit:
 
-* ndp_tcp (large build): passes. Setup and hold slack +484.2 and +35.9 ps
-  at the slow corner and +1,167.6 and +2.6 ps at the fast one, every net
+* ndp_tcp (large build): passes. Setup and hold slack +482.4 and +35.8 ps
+  at the slow corner and +681.1 and +3.3 ps at the fast one, every net
   routed, no DRC fault, and the routed netlist proved equal to the RTL.
-* ndp_parse (large build): passes. Setup and hold slack +374.7 and
-  +44.7 ps at the slow corner and +913.8 and +6.1 ps at the fast one, every
+* ndp_parse (large build): passes. Setup and hold slack +172.5 and
+  +44.7 ps at the slow corner and +478.8 and +6.1 ps at the fast one, every
   net routed, no DRC fault, and the routed netlist proved equal to the RTL.
   Hold needed a second repair after global routing and a repair on the
   extracted routes, both set for this unit alone. The option walk of the
   Home Address option made the unit 221,801 cells in layout, about half as
   many again as before it, mostly the frame windows that its eight stages
   keep.
-* ndp_pbuf (small), ndp_regs (large) and ndp_act (large): the router does
-  not close around the RAM macros (5,917, 13,536 and 8,960 faults, runs
-  stopped). The faults sit at the macros' pin edges on M4, next to the
-  supply rails of the platform's macro views. That cause was read from the
-  views, not proved. After global routing their setup slack is +45 to
-  +286 ps and hold misses by up to 14.9 ps at the fast corner.
-* ndp_scan (small build, 4 engines): the DFA loop misses setup by
-  1,317 ps after placement, because the row macros stand in columns at the
-  die edge and the wire from a macro to the first gate takes 1,175 ps. The
-  rows of a table copy must be placed beside their engines.
-* ndp_flow (large): misses setup by 1,270 ps after placement, from the
-  write-back slots to the MSHR read address, with its 335 macros in the
-  edge columns.
-* ndp_disp (large): its 17,346 ports (the interface of 20 engines) do not
-  fit the pin placer's edges at 40% utilization, so it was not placed.
+* ndp_scan (small build, 4 engines): routed with no fault and proved equal,
+  but setup misses by 8.3 ps on an engine's queue head (a register path)
+  and by up to 67 ps on port paths, and hold misses by 64 ps at the fast
+  corner on a register path and by more on port paths. The DFA loop meets
+  setup by 6.8 ps.
+* ndp_pbuf (small), ndp_regs (large) and ndp_act (large): the router ends
+  by itself with 17,300, 23,204 and 20,870 faults at the RAM macros' pin
+  edges, next to the supply rails of the platform's macro views. That cause
+  was read from the views, not proved. On the global routes setup meets in
+  ndp_pbuf and ndp_act and misses by 0.3 ps on a port-to-port path of
+  ndp_regs, and hold misses by up to 142.7 ps at the fast corner (ndp_pbuf).
+  Their routed netlists were proved equal to the RTL, but extraction
+  refuses the shorts, so they have no post-route timing.
+* ndp_flow (large): misses. Its setup after detailed placement (-1,500 ps)
+  and its shortest clock period after clock tree synthesis (2,676 ps) are
+  back to those before the end table (-1,711 and 2,688 ps). Run to the end,
+  the router leaves 73,553 faults and unrouted nets among its 337 macros,
+  and on the global routes setup misses by 380.6 ps on register paths (the
+  set tag into ``stage2_match``) and by 708.9 ps on the port-to-port path
+  from ``now`` to ``aged_evt``. It has no routed netlist to prove equal.
+* ndp_disp (large): its 17,783 pins (the interface of 20 engines) do not
+  fit the top and bottom edges that the pin placer may use, so it was not
+  placed.
 * The large build's scan unit and packet buffer were not laid out, and the
   AXI arbiter in ndp_top was not laid out at all.
-* Equivalence of the routed netlist was proved for ndp_tcp and ndp_parse
-  only. The other units have no routed netlist.
+* Equivalence of the routed netlist was proved for every unit whose router
+  wrote one. ndp_disp and ndp_flow have no routed netlist.
 * ``make elab`` still warns of reads that can pass an array's end, where
   simulation gives X and the netlist any value: ``mem[raddr]`` in
   ``ndp_ram_1r1w`` (arrays of 257 and 2,056 words in the small build, 1,025
@@ -285,15 +305,14 @@ layout targets of the requirements. The best figure of each unit:
 Timing
 ------
 
-* The large build meets 400 MHz by the synthesis layout estimate with 14 ps
-  to spare (``make synth``, commit 83c7ae1). With ideal clocks and
-  unbuffered wide nets four units miss: ndp_flow by 567 ps (the read
+* The large build meets 400 MHz by the synthesis layout estimate with 71 ps
+  to spare (``make synth``, commit 3979653). With ideal clocks and
+  unbuffered wide nets five units miss: ndp_flow by 680 ps (the read
   response's MSHR index into the write enables of the end table words kept
-  per MSHR, a fan-out of 2,048 registers), ndp_tcp by 284 ps (the sum of
-  missed cell adds into the check stage, whose layout meets setup by
-  484 ps), ndp_disp by 234 ps (the out-of-order table) and ndp_parse by
-  88 ps (the header walk into the region sum, whose layout meets setup by
-  375 ps). Paths that no change touched moved by up to 400 ps between
+  per MSHR, a fan-out of 2,048 registers), ndp_disp by 326 ps (the
+  out-of-order table), ndp_parse by 189 ps and ndp_tcp by 174 ps (whose
+  layouts meet setup) and ndp_act by 39 ps (the RST request FIFO into the
+  header part). Paths that no change touched moved by up to 400 ps between
   runs.
 * The timing changes to ndp_flow and ndp_act were measured on each unit
   synthesized alone, with inputs at 30% of the period.

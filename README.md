@@ -84,28 +84,30 @@ the host only after its verdict. Alerts leave on a 128-bit stream.
 
 | figure | value | measured by |
 |---|---|---|
-| 50 Gb/s IMIX, 1,024 flows (32 backlogged), 200,000 cycles, large build | 8,156 of 8,156 frames forwarded, no ingress stall, 1,913 misses with up to 7 in flight, engines busy 58% to 69%, dispatcher queue up to 21, packet buffer high-water 145 of 2,048 cells | `make regress` (`test_targets.ImixLineRateTest`) on commit 83c7ae1 |
-| 10 Gb/s IMIX, 256 flows (8 backlogged), 200,000 cycles, small build | 1,632 of 1,632 frames forwarded, no ingress stall, 406 misses with up to 4 in flight, engines busy 60% to 71%, queue up to 6, high-water 32 of 512 cells | `make regress` (`test_targets.ImixLineRateTest`) on commit 83c7ae1 |
+| 50 Gb/s IMIX, 1,024 flows (32 backlogged), 200,000 cycles, large build | 8,156 of 8,156 frames forwarded, no ingress stall, 1,913 misses with up to 7 in flight, engines busy 58% to 69%, dispatcher queue up to 21, packet buffer high-water 145 of 2,048 cells | `make regress` (`test_targets.ImixLineRateTest`) on commit 3979653 |
+| 10 Gb/s IMIX, 256 flows (8 backlogged), 200,000 cycles, small build | 1,632 of 1,632 frames forwarded, no ingress stall, 406 misses with up to 4 in flight, engines busy 60% to 71%, queue up to 6, high-water 32 of 512 cells | `make regress` (`test_targets.ImixLineRateTest`) on commit 3979653 |
 | 30% random-tuple SYNs among established IMIX at line rate | no established flow lost its context or a packet: 3,247 of 3,247 frames forwarded (large), 650 of 650 (small), no restart alert | `make test` (`test_targets.RandomSynLineRateTest`) |
 | minimum-size frames at 50 Gb/s (one every 5.4 cycles) | 0 ingress stall cycles over 1,600 frames (large build) | `make test` (`test_traffic.MinSizeLineRateTest`) |
 | every packet a cache miss at the line rate, 60-byte frames then IMIX, DRAM reads after 40 cycles | no ingress stall and every frame forwarded as a miss in both builds. Large: 4,096 60-byte frames in 22,020 cycles with up to 21 misses in flight (mean 17.8), 96 cycles a miss, then 1,024 IMIX frames with up to 10 (mean 3.9). Small: 2,304 60-byte frames with up to 4 in flight (mean 3.6), then 512 IMIX frames | `make test` (`test_misses.EveryPacketMissesTest`) |
 | dispatch with 32 backlogged flows at the full ingress rate (large build) | every engine busy 96.8% to 99.4% of the cycles with a direction ready, up to 208 packets queued in the dispatcher | `make test` (`test_load.LoadSpreadTest`) |
 | in-order cached 1,460-byte segment, last beat in to first beat out | 1,539 cycles at the port handshakes (target: payload + 96 = 1,556) | `make test` (`test_targets.CachedLatencyTest`) |
 | table swap of 4,096 states under line-rate traffic, cycles of the pause request | 4,105 with cached IMIX and 4,108 with 30% random-tuple SYNs (large build), no drop and no ingress stall (target: 4,300) | `make test` (`test_swap.SwapPauseCachedTest`, `SwapPauseRandomSynTest`) |
-| line and branch coverage of the design RTL, both builds merged, CI's test set | 99.2% of lines, 98.4% of branches, every unit over 90%, every cover property hit, no exclusion | `make coverage` on commit 313ba30 |
+| line and branch coverage of the design RTL, both builds merged, CI's test set | 99.3% of lines, 98.4% of branches, every unit over 90%, every cover property hit, no exclusion | `make coverage` on commit a2d0090 |
 | formal proofs at small sizes | eight proofs pass: packet-buffer cells (4) and the miss bound unbounded by k-induction, the dispatcher's one engine a direction bounded at depth 39 on 2 cells (a second service period) and its arrival order at depth 23 on 4 cells, each with a cover run of what its depth reaches, the out-of-order release order and the cache pins bounded at depth 7; their SVA passes on the simulator of `tools/` in one top-level test | `make formal` |
-| one-line faults of the mutant table | 35 of 38 rows killed by their test (M40 by the owner proof failing on its copy, M28 by a bound-checker assertion on the four-state simulator), M31 proved equivalent, M23 and M37 waived, the two waivers allowed; 10.6 CPU minutes at two jobs, of which 2.1 for the unmutated models | `make mutants` on commit 313ba30 |
-| layout of ndp_tcp (large build), slow and fast corners | setup +484.2 / +1,167.6 ps, hold +35.9 / +2.6 ps, every net routed, no DRC fault, routed netlist proved equal to the RTL | `make pnr` on commit 83c7ae1 |
-| layout of ndp_parse (large build), slow and fast corners | setup +374.7 / +913.8 ps, hold +44.7 / +6.1 ps, 221,801 cells, every net routed, no DRC fault, routed netlist proved equal to the RTL | `make pnr` on commit 83c7ae1 |
-| layout of the other six units | not closed: router faults at the RAM macros (ndp_pbuf, ndp_regs, ndp_act), setup -1,317 ps on the DFA loop (ndp_scan) and -1,270 ps in ndp_flow after placement, ndp_disp not placed (17,346 ports) | `make pnr` |
-| synthesized netlist of the small build in the simulator, from X | every valid, ready and irq output known in the 500 cycles after reset; `test_flow.HandshakeAlertCloseTest` passes | `make gate-sim` on commit 83c7ae1 |
-| large build at 400 MHz, slow corner, by the synthesis layout estimate | met with 14 ps to spare, 1,300,626 cells, 2.63 mm2 with RAM macros; with ideal clocks and unbuffered nets four units still miss (worst -567 ps, ndp_flow) | `make synth` on commit 83c7ae1 |
-| DFA table loop (ideal clocks, unbuffered) | +650 ps | `make synth` on commit 83c7ae1 |
+| one-line faults of the mutant table | 37 of 40 rows killed by their test (M40 by the owner proof failing on its copy, M28 by a bound-checker assertion on the four-state simulator), M31 proved equivalent, M23 and M37 waived, the two waivers allowed; 12.9 CPU minutes at two jobs, of which 2.2 for the unmutated models | `make mutants` on commit a2d0090 |
+| layout of ndp_tcp (large build), slow and fast corners | setup +482.4 / +681.1 ps, hold +35.8 / +3.3 ps, 49,473 cells, every net routed, no DRC fault, routed netlist proved equal to the RTL | `make pnr` on commit 30f6572 |
+| layout of ndp_parse (large build), slow and fast corners | setup +172.5 / +478.8 ps, hold +44.7 / +6.1 ps, 221,801 cells, every net routed, no DRC fault, routed netlist proved equal to the RTL | `make pnr` on commit b562a3a |
+| layout of ndp_scan (small build), slow and fast corners | not closed: every net routed with no DRC fault and the routed netlist proved equal, but setup -67.0 / +48.1 ps (-8.3 ps on a register path, the rest on port paths) and hold -530.8 / -612.4 ps (-64.0 ps on a register path at the fast corner); the DFA loop meets setup by 6.8 ps | `make pnr` on commit bf9d4e2 |
+| layout of ndp_pbuf (small), ndp_regs and ndp_act (large) | not closed: the router ends with 17,300, 23,204 and 20,870 faults at the RAM macros' pin edges; on the global routes setup +84.5, -0.3 (a port-to-port path) and +46.6 ps and hold down to -142.7 ps (ndp_pbuf, fast corner); routed netlists proved equal to the RTL | `make pnr` on commit bf9d4e2 (ndp_pbuf, ndp_regs) and 30f6572 (ndp_act) |
+| layout of ndp_flow (large build) | not closed: setup -1,500 ps after detailed placement and a shortest clock period of 2,676 ps after clock tree synthesis (-1,711 and 2,688 ps before the end table, at 9cf95fb); run to the end, the router leaves 73,553 faults and unrouted nets, and the global routes give setup -380.6 ps on register paths and -708.9 ps on the port-to-port path from `now` to `aged_evt`, hold +5.3 / -4.5 ps | `make pnr` on commit 311f2bf |
+| layout of ndp_disp (large build) | not placed: 17,783 pins against 9,936 places on the top and bottom edges | `make pnr` on commit bf9d4e2 |
+| synthesized netlist of the small build in the simulator, from X | every valid, ready and irq output known in the 500 cycles after reset; `test_flow.HandshakeAlertCloseTest` passes | `make gate-sim` on commit 3979653 |
+| large build at 400 MHz, slow corner, by the synthesis layout estimate | met with 71 ps to spare, 1,331,879 cells, 2.64 mm2 with RAM macros; with ideal clocks and unbuffered nets five units still miss (worst -680 ps, ndp_flow) | `make synth` on commit 3979653 |
+| DFA table loop (ideal clocks, unbuffered) | +638 ps | `make synth` on commit 3979653 |
 
 The block is not at release 1.0: the layout of six of its eight units
 does not yet meet the 400 MHz targets at both corners with every net routed
-and no DRC fault, so the routed netlists of those units could not be proved
-equal to the RTL. `syn/README.rst` gives the layout of each unit, its
+and no DRC fault. `syn/README.rst` gives the layout of each unit, its
 settings and the open problems, and `doc/known_issues.rst` lists what
 remains with the best figure of each unit.
 
@@ -139,38 +141,37 @@ target failed.
 
 | target | what it runs | wall time, 2 cores |
 |---|---|---|
-| `lint` | Verilator -Wall and slang on both builds | 10 s |
-| `test` | `python3 dv/run.py --all --skip-regress --coverage`: the unit and top-level cocotb tests on Verilator, both builds, with line and cover-point counters, except the tests of `make regress` | 1,220 s (1,048 s of processor time in 487 tests, 481 s in the model builds and the runner) |
-| `elab` | synthesis lint of both builds: no latch, loop, undriven or multiply driven net | 2 s |
-| `coverage` | merges the counters of the test run and checks 90% of lines and branches per unit and every cover property (`dv/coverage/`) | 9 s |
-| `formal` | every proof of `dv/formal` with SymbiYosys, and the same properties as SVA in one top-level test on the simulator of `tools/` | 199 s |
-| `mutants` | every row of `dv/mutants/table.csv`, each on a copy of the RTL against its catching test | 656 s (638 s of processor time) |
-| `ci` | all six at once | 1,229 s (20.5 min) |
-| `.ci/run` | the packages, then `make ci` | 1,231 s |
+| `lint` | Verilator -Wall and slang on both builds | 12 s |
+| `test` | `python3 dv/run.py --all --skip-regress --coverage`: the unit and top-level cocotb tests on Verilator, both builds, with line and cover-point counters, except the tests of `make regress` | 1,526 s (1,530 s of processor time in 503 tests, 494 s in the model builds and the runner) |
+| `elab` | synthesis lint of both builds: no latch, loop, undriven or multiply driven net | 1 s |
+| `coverage` | merges the counters of the test run and checks 90% of lines and branches per unit and every cover property (`dv/coverage/`) | 11 s |
+| `formal` | every proof of `dv/formal` with SymbiYosys, and the same properties as SVA in one top-level test on the simulator of `tools/` | 189 s |
+| `mutants` | every row of `dv/mutants/table.csv`, each on a copy of the RTL against its catching test | 791 s (776 s of processor time) |
+| `ci` | all six at once | 1,537 s (25.6 min) |
+| `.ci/run` | the packages, then `make ci` | 1,539 s |
 
-These figures are one run of `.ci/run` on a clean clone of commit 313ba30
+These figures are one run of `.ci/run` on a clean clone of commit a2d0090
 with an empty HOME, pinned to two cores of this 8-core machine with
-`taskset -c 6,7` while the other six cores were idle. The packages were
-already installed, so `.ci/run` spent seconds on them. Its summary counted
-557 passed checks (tests, proofs, mutant rows and coverage checks) and two
-failures, the listed known failure in each build.
+`taskset -c 6,7`, while a layout ran in the router on the other six cores.
+The packages were already installed, so `.ci/run` spent seconds on them. Its
+summary counted 578 passed checks (tests, proofs, mutant rows and coverage
+checks) and two failures, the listed known failure in each build.
 
 `make regress` runs outside CI. It runs the tests listed with their reasons
 in `dv/tests/regress_only.txt`, each on its build, on models without
 coverage counters, so their lines and cover points do not count towards
-`make coverage`. The last run, on commit 83c7ae1 with eight jobs, ran the
-seven tests of the present list and the seventeen large-build tests that have
-since returned to CI, and passed all 24 in 107 s of wall time. The seven:
+`make coverage`. The last run, on commit 3979653 with eight jobs and layouts
+running beside it, passed all seven in 50 s of wall time:
 
 | test | build | result | processor time |
 |---|---|---|---|
-| `test_targets.ImixLineRateTest` | large | pass | 46 s |
-| `test_targets.ImixLineRateTest` | small | pass | 17 s |
-| `test_races.SweepRetireRaceTest` | large | pass | 43 s |
-| `test_retrans.LongFlightTest` | large | pass | 22 s |
-| `test_fresh_order.DroppedPickupOrderTest` | large | pass | 14 s |
-| `test_fresh_order.MergeOrderTest` | large | pass | 14 s |
-| `test_fresh_order.RstPickupOrderTest` | large | pass | 14 s |
+| `test_targets.ImixLineRateTest` | large | pass | 49 s |
+| `test_targets.ImixLineRateTest` | small | pass | 18 s |
+| `test_races.SweepRetireRaceTest` | large | pass | 45 s |
+| `test_retrans.LongFlightTest` | large | pass | 24 s |
+| `test_fresh_order.DroppedPickupOrderTest` | large | pass | 16 s |
+| `test_fresh_order.MergeOrderTest` | large | pass | 16 s |
+| `test_fresh_order.RstPickupOrderTest` | large | pass | 16 s |
 
 `dv/run.py` builds each simulation model once and then runs every test in
 its own simulator process, up to the number of cores the process may use at
