@@ -12,7 +12,6 @@ import time
 
 ROOT = pathlib.Path(__file__).resolve().parents[2]
 TABLE = ROOT / "dv" / "mutants" / "table.csv"
-CI_UNITS = ROOT / "dv" / "mutants" / "ci_units.txt"
 KNOWN_SURVIVORS = ROOT / "dv" / "mutants" / "known_survivors.txt"
 SIM_CHECK = ROOT / "tools" / "sim_check.sh"
 WORK = pathlib.Path(os.environ.get("MUTANTS_WORK", ROOT / "build" / "mutants"))
@@ -40,15 +39,6 @@ def known_survivors():
                 ident, _, reason = text.partition(" ")
                 known[ident] = reason.strip()
     return known
-
-
-def ci_units():
-    units = []
-    for text in CI_UNITS.read_text().splitlines():
-        text = text.split("#")[0].strip()
-        if text:
-            units.append(text)
-    return units
 
 
 def model_of(test):
@@ -181,11 +171,34 @@ def apply(row, copy):
     places = [index for index, text in enumerate(lines) if text.split("//")[0].strip() == row["old"]]
     if not places:
         return f"line gone: '{row['old']}' is no longer in {row['file']}"
-    index = min(places, key=lambda place: abs(place - hint))
+    # Text that moved is followed only where it stands once; on several lines
+    # the nearest one may do another job, as it did for M25.
+    if hint not in places and len(places) > 1:
+        return (f"line ambiguous: '{row['old']}' is not at line {row['line']} and stands at lines "
+                f"{', '.join(str(place + 1) for place in places)}")
+    index = hint if hint in places else places[0]
     lines[index] = lines[index].replace(row["old"], row["new"], 1)
     path.write_text("".join(lines))
     row["found"] = index + 1
     return None
+
+
+def line_outcome(problem):
+    return "LINE AMBIGUOUS" if problem.startswith("line ambiguous") else "LINE GONE"
+
+
+def run_baseline(test, jobs, timeout, lanes):
+    """The catching test on the lane's unmutated copy; a row counts a kill only where it passes."""
+    lane = lanes.get()
+    try:
+        lane.restore()
+        lane.reset(pathlib.Path("build") / model_folder(model_of(test)))
+        outcome, detail, cpu = run_test({"id": "base-" + test.replace(":", "-"), "test": test},
+                                        lane.path, jobs, timeout)
+        problem = None if outcome == "SURVIVED" else f"{test} does not pass on the unmutated copy ({outcome} {detail})"
+        return problem, cpu
+    finally:
+        lanes.put(lane)
 
 
 def run_one(row, jobs, timeout, lanes):
@@ -194,7 +207,7 @@ def run_one(row, jobs, timeout, lanes):
         lane.restore()
         problem = apply(row, lane.path)
         if problem:
-            return "LINE GONE", problem, 0.0
+            return line_outcome(problem), problem, 0.0
         lane.dirty.add(row["file"])
         lane.reset(pathlib.Path("build") / model_folder(model_of(row["test"])))
         return run_test(row, lane.path, jobs, timeout)
@@ -212,7 +225,7 @@ def prove_equivalent(row, timeout):
     shutil.copytree(ROOT / "dv" / "formal", work / "formal")
     problem = apply(row, work / "gate")
     if problem:
-        return "LINE GONE", problem, 0.0
+        return line_outcome(problem), problem, 0.0
     begin = time.monotonic()
     command = ["eqy", "-f", "-d", "eqy", "formal/" + pathlib.Path(row["test"][4:]).name]
     code, output, cpu = measured(command, work, timeout, work / "eqy.log")
@@ -240,7 +253,7 @@ def prove_fails(row):
         return "NO RESULT", f"no proof dv/formal/{proof}.sby", 0.0
     problem = apply(row, work)
     if problem:
-        return "LINE GONE", problem, 0.0
+        return line_outcome(problem), problem, 0.0
     begin = time.monotonic()
     command = ["sby", "-f", "-d", str(work / "sby"), f"{proof}.sby"]
     code, output, cpu = measured(command, work / "dv" / "formal", FORMAL_LIMIT, work / "sby.log")
@@ -311,7 +324,7 @@ def sim_check_row(row, timeout):
     copy_for_sim_check(folder)
     problem = apply(row, folder)
     if problem:
-        return "LINE GONE", problem, 0.0
+        return line_outcome(problem), problem, 0.0
     return four_state_run(folder, row["test"].partition(":")[2], timeout)
 
 
@@ -366,7 +379,6 @@ def check(rows):
 
 def main():
     parser = argparse.ArgumentParser()
-    parser.add_argument("--all", action="store_true", help="every row, not only the CI units")
     parser.add_argument("--rows", help="only these ids, comma separated")
     parser.add_argument("--check", action="store_true",
                         help="only check that every row's old text stands at its line")
@@ -392,13 +404,12 @@ def main():
         print(f"0 passed, {len(spent)} failed")
         return 1
 
-    units = None if args.all else set(ci_units())
-    chosen = [row for row in rows if units is None or row["unit"] in units]
+    chosen = list(rows)
     if args.rows:
         wanted = args.rows.split(",")
         unknown = [ident for ident in wanted if ident not in {row["id"] for row in chosen}]
         if unknown:
-            print(f"mutants: no row {', '.join(unknown)} among the chosen units")
+            print(f"mutants: no row {', '.join(unknown)} in the table")
             print(f"0 passed, {len(unknown)} failed")
             return 1
         chosen = [row for row in chosen if row["id"] in wanted]
@@ -422,8 +433,11 @@ def main():
     outcomes, cpu = [], {}
     base_cpu = 0.0
 
+    tally = {}
+
     def report(row, outcome, detail, seconds):
         cpu[row["id"]] = seconds
+        tally[outcome] = tally.get(outcome, 0) + 1
         found = row.get("found", int(row["line"]))
         moved = f" (now line {found})" if found != int(row["line"]) else ""
         if outcome in ("SURVIVED", "NOT PROVED") and row["id"] in known:
@@ -510,6 +524,21 @@ def main():
     free = queue.Queue()
     for lane in lanes:
         free.put(lane)
+
+    # UNMUTATED RUNS
+    # A test that fails on the design itself kills nothing.
+    tests = sorted({row["test"] for row in chosen})
+    with concurrent.futures.ThreadPoolExecutor(max_workers=workers) as pool:
+        baselines = dict(zip(tests, pool.map(
+            lambda test: run_baseline(test, 2, args.timeout, free), tests)))
+    base_failed = {test: problem for test, (problem, _) in baselines.items() if problem}
+    base_cpu += sum(seconds for _, seconds in baselines.values())
+    print(f"unmutated runs of {len(tests)} catching tests: "
+          f"{len(tests) - len(base_failed)} pass, {len(base_failed)} do not", flush=True)
+    for row in [row for row in chosen if row["test"] in base_failed]:
+        report(row, "NO RESULT", base_failed[row["test"]], 0.0)
+    chosen = [row for row in chosen if row["test"] not in base_failed]
+
     with concurrent.futures.ThreadPoolExecutor(max_workers=workers) as pool:
         futures = {pool.submit(run_one, row, 2, args.timeout, free): row for row in chosen}
         for future in concurrent.futures.as_completed(futures):
@@ -531,6 +560,11 @@ def main():
     if stale:
         print(f"listed as survivors but killed or proved: {', '.join(sorted(stale))}")
     print(f"waivers taken: {len(spent)} of {MAX_WAIVED} ({', '.join(spent) or 'none'})")
+    others = ", ".join(f"{count} {outcome.lower()}" for outcome, count in sorted(tally.items())
+                       if outcome not in ("killed", "proved"))
+    print(f"table: {len(rows)} rows, {len(waived) + len(outcomes)} run or waived: "
+          f"{tally.get('killed', 0)} killed, {tally.get('proved', 0)} proved, {len(waived)} waived"
+          + (f", {others}" if others else ""))
     print(f"{len(outcomes) - len(failed)} passed, {len(failed)} failed")
     return 1 if unexpected else 0
 
