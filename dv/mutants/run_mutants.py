@@ -195,7 +195,12 @@ def run_baseline(test, jobs, timeout, lanes):
         lane.reset(pathlib.Path("build") / model_folder(model_of(test)))
         outcome, detail, cpu = run_test({"id": "base-" + test.replace(":", "-"), "test": test},
                                         lane.path, jobs, timeout)
-        problem = None if outcome == "SURVIVED" else f"{test} does not pass on the unmutated copy ({outcome} {detail})"
+        if outcome == "SURVIVED":
+            problem = None
+        elif outcome == "killed":
+            problem = f"{test} fails on the unmutated copy, {detail.partition('by ')[2]}"
+        else:
+            problem = f"{test} gives {outcome} on the unmutated copy, {detail}"
         return problem, cpu
     finally:
         lanes.put(lane)
@@ -347,9 +352,13 @@ def run_test(row, copy, jobs, timeout):
         return "NO RESULT", f"the test runner printed no summary, {see}", cpu
     if summary[-1].startswith("0 passed, 0 failed"):
         return "NO RESULT", f"no test ran, {see}", cpu
-    if code != 0:
+    # The counts decide, not the exit status, which a listed known failure
+    # leaves at zero.
+    if int(summary[-1].split(" passed, ")[1].split()[0]) > 0:
         failing = [line.split()[-1] for line in lines if line.startswith("FAIL")]
         return "killed", f"by {', '.join(failing)} ({spent})", cpu
+    if code != 0:
+        return "NO RESULT", f"the runner failed with every test passing, {see}", cpu
     return "SURVIVED", f"({spent})", cpu
 
 
