@@ -80,13 +80,15 @@ Open faults and ordering costs
 Verification gaps
 -----------------
 
-* CI runs every test at the runner's seed 1. Over the seeds 1 to 16 of
-  ``test_traffic.RandomMixedTest`` (small build), seeds 11, 12 and 16 stop
-  at time 0 on ``a_read_live`` of the packet-buffer checker. The simulator
-  starts the clock and ``rst_n`` at random values, and when both start at 1
-  it counts a rising edge before the bench drives them, at which the
-  checkers look at the random state. The checkers gate on ``rst_n`` alone,
-  and no start-up guard was built.
+* CI runs every test at the runner's seed 1 only. The runner's seed sets
+  the simulator's random initial state, while the flows and timing of
+  ``test_traffic.RandomMixedTest`` come from the test's own seed. The
+  simulator can count a rising clock edge before the testbench drives the
+  clock and ``rst_n``, so every bound checker ignores the edges before the
+  first one that sees ``rst_n`` low (``ndp_chk_start``). With this guard
+  seeds 1 to 16 of ``test_traffic.RandomMixedTest`` (small build) all pass.
+  Without it seeds 11, 12 and 16 stopped at time 0 on ``a_read_live`` of the
+  packet-buffer checker.
 * The reopen tests check the ordering rules of the open notice (the mark set
   before the first verdict, no verdict of the old connection after it)
   through their outcomes and the checker's assertions of one-cycle

@@ -1,5 +1,6 @@
 rtl/chk/ndp_act_chk.sv
 rtl/chk/ndp_chk_hs.sv
+rtl/chk/ndp_chk_start.sv
 rtl/chk/ndp_common_chk.sv
 rtl/chk/ndp_disp_chk.sv
 rtl/chk/ndp_disp_ooo_chk.sv

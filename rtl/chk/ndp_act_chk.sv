@@ -96,6 +96,15 @@ module ndp_act_chk
     input logic [ENTRY_W-1:0] look_entry
 );
 
+  // START-UP GUARD
+  logic reset_seen;
+
+  ndp_chk_start u_start (
+    .clk       (clk),
+    .rst_n     (rst_n),
+    .reset_seen(reset_seen)
+  );
+
   localparam int KEEP_CNT_W = $clog2(KEEP_W + 1);
   localparam logic [$clog2(RST_DEPTH+1)-1:0] RST_FULL = ($clog2(RST_DEPTH + 1))'(RST_DEPTH);
 
@@ -185,63 +194,71 @@ module ndp_act_chk
 
   // EGRESS BEATS
   a_tx_keep_full :
-  assert property (@(posedge clk) disable iff (!rst_n) tx_valid && !tx_last |-> &tx_keep);
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+    tx_valid && !tx_last |-> &tx_keep);
 
   a_tx_keep_contiguous :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
     tx_valid |-> tx_keep[0] && ((tx_keep & (tx_keep + KEEP_W'(1'b1))) == '0));
 
   a_tx_forward_reason :
-  assert property (@(posedge clk) disable iff (!rst_n) tx_valid && !tx_dest |-> tx_user[4:0] == '0);
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+    tx_valid && !tx_dest |-> tx_user[4:0] == '0);
 
   a_alert_keep :
-  assert property (@(posedge clk) disable iff (!rst_n) alert_valid |-> &alert_keep);
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) alert_valid |-> &alert_keep);
 
   // COMMIT
   a_reset_before_pin :
-  assert property (@(posedge clk) disable iff (!rst_n) commit_fire && send_reset |-> commit_rst_sent);
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+    commit_fire && send_reset |-> commit_rst_sent);
 
   // Only a segment that occupies sequence space, and no RST, moves the end.
   a_end_moves_with_space :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
     commit_fire && seg_update |-> commit_moves_end);
 
   a_header_before_commit :
-  assert property (@(posedge clk) disable iff (!rst_n) commit_fire && commit_hdr |-> hdr_rec_valid);
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+    commit_fire && commit_hdr |-> hdr_rec_valid);
 
   // A NO_IMAGE verdict raises its halt alert and nothing else.
   a_halt_alone :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
     commit_valid && commit_halted |-> alert_records == 3'(halt_alert));
 
   // EVENTS
   a_frame_event_once :
-  assert property (@(posedge clk) disable iff (!rst_n) !(drop_evt && host_evt));
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) !(drop_evt && host_evt));
 
   a_tx_event_once :
-  assert property (@(posedge clk) disable iff (!rst_n) !(tx_frame_evt && tx_host_evt));
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+    !(tx_frame_evt && tx_host_evt));
 
   // RST REQUESTS
   // Requests wait for room rather than being dropped, and each request has
   // exactly one read of the segment ends behind it.
   a_rst_request_room :
-  assert property (@(posedge clk) disable iff (!rst_n) rst_req_valid |-> rst_req_ready);
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+    rst_req_valid |-> rst_req_ready);
 
   a_rst_request_count :
-  assert property (@(posedge clk) disable iff (!rst_n) rst_req_count <= RST_FULL);
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) rst_req_count <= RST_FULL);
 
   a_rst_ends_room :
-  assert property (@(posedge clk) disable iff (!rst_n) rst_end_valid |-> rst_end_count != RST_FULL);
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+    rst_end_valid |-> rst_end_count != RST_FULL);
 
   a_rst_ends_follow :
-  assert property (@(posedge clk) disable iff (!rst_n) rst_end_count <= rst_req_count);
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+    rst_end_count <= rst_req_count);
 
   a_rst_once :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
     rst_req_valid |-> !commit_flag || commit_open);
 
   a_rst_with_command :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
     rst_req_valid |-> commit_fire && (send_reset ? commit_rst_sent : rst_pair));
 
   // PAIR OF AN HONOURED RST
@@ -249,41 +266,42 @@ module ndp_act_chk
   // reset-flow command and leaves the reset bit. A forwarded RST enters the
   // egress queue ahead of its pair's marker.
   a_pair_honoured :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
     commit_valid && rst_pair |-> commit_honoured && !commit_reset_rule && !send_reset &&
                                  (commit_forward || (commit_reason == RSN_RULE) ||
                                   (commit_reason == RSN_BLOCKED)));
 
   a_pair_behind_frame :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
     commit_fire && rst_behind |-> commit_frame_sent && !frame_push);
 
   a_pair_no_command :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
     commit_valid && rst_pair |-> !reset_valid);
 
   a_pair_keeps_flag :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
     commit_fire && rst_pair && !commit_open |-> !flag_we);
 
   // RST FRAMES
   // An RST is one beat of 60 or 62 bytes (IPv4) or a full beat and a last
   // beat of 10, 14 or 18 bytes (IPv6), and leaves as a forwarded frame.
   a_rst_first_beat :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
     tx_valid && tx_rst && !rst_second_beat |->
       (tx_last ? (tx_bytes == 60 || tx_bytes == 62) : &tx_keep));
 
   a_rst_second_beat :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
     tx_valid && tx_rst && rst_second_beat |->
       tx_last && (tx_bytes == 10 || tx_bytes == 14 || tx_bytes == 18));
 
   a_rst_forward :
-  assert property (@(posedge clk) disable iff (!rst_n) tx_valid && tx_rst |-> !tx_dest);
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+    tx_valid && tx_rst |-> !tx_dest);
 
   a_lost_count_range :
-  assert property (@(posedge clk) disable iff (!rst_n) lost_count != '1);
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) lost_count != '1);
 
   // SEGMENT ENDS AGAINST PIN RELEASES
   // A tracked verdict's end update enters the segment-end queue no later
@@ -365,27 +383,27 @@ module ndp_act_chk
   /* verilator lint_on BLKSEQ */
 
   a_end_before_release :
-  assert property (@(posedge clk) disable iff (!rst_n) release_ok);
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) release_ok);
 
   a_query_behind_ends :
-  assert property (@(posedge clk) disable iff (!rst_n) answer_ok);
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) answer_ok);
 
   a_fill_after_answer :
-  assert property (@(posedge clk) disable iff (!rst_n) fill_ok);
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) fill_ok);
 
   // OPEN MARKS
   // The notice, a fill and the first verdict's commit never write the mark
   // of one entry in one cycle.
   a_mark_fill_notice :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
     fill_valid && open_valid |-> fill_entry != open_entry);
 
   a_mark_notice_commit :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
     open_valid && open_clear |-> open_entry != commit_entry);
 
   a_mark_fill_commit :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
     fill_valid && open_clear |-> fill_entry != commit_entry);
 
   // No tracked verdict of the entry is in the look stage in the cycle of
@@ -406,25 +424,26 @@ module ndp_act_chk
   end
 
   a_notice_before_lookup :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
     look_valid && look_tracked |->
       !(open_valid && (open_entry == look_entry)) &&
       !(notice_seen[0] && (notice_entry[0] == look_entry)) &&
       !(notice_seen[1] && (notice_entry[1] == look_entry)));
 
   c_open_commit :
-  cover property (@(posedge clk) disable iff (!rst_n) open_clear);
+  cover property (@(posedge clk) disable iff (!rst_n || !reset_seen) open_clear);
 
   // CLASS POLICY INDEX
   a_commit_reason :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
     commit_valid |-> 32'(commit_reason) < REASONS);
 
   a_host_index :
-  assert property (@(posedge clk) disable iff (!rst_n) commit_valid |-> 32'(host_index) < REASONS);
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+    commit_valid |-> 32'(host_index) < REASONS);
 
   a_host_index_reason :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
     commit_valid && (commit_reason < RSN_CLOSED) |-> 32'(host_index) == 32'(commit_reason));
 
 endmodule

@@ -9,15 +9,25 @@ module ndp_chk_hs #(
   input logic [WIDTH-1:0] data
 );
 
+  // START-UP GUARD
+  logic reset_seen;
+
+  ndp_chk_start u_start (
+    .clk       (clk),
+    .rst_n     (rst_n),
+    .reset_seen(reset_seen)
+  );
+
   // HOLD UNTIL TAKEN
   a_valid_hold :
-  assert property (@(posedge clk) disable iff (!rst_n) valid && !ready |=> valid);
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) valid && !ready |=> valid);
 
   a_data_stable :
-  assert property (@(posedge clk) disable iff (!rst_n) valid && !ready |=> $stable(data));
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+    valid && !ready |=> $stable(data));
 
   // KNOWN CONTROL
   a_valid_known :
-  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(valid));
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) !$isunknown(valid));
 
 endmodule

@@ -15,6 +15,15 @@ module ndp_common_chk #(
     input logic [COUNT_W-1:0] count
 );
 
+  // START-UP GUARD
+  logic reset_seen;
+
+  ndp_chk_start u_start (
+    .clk       (clk),
+    .rst_n     (rst_n),
+    .reset_seen(reset_seen)
+  );
+
   logic push;
   logic pop;
 
@@ -23,30 +32,31 @@ module ndp_common_chk #(
 
   // OCCUPANCY
   a_no_overflow :
-  assert property (@(posedge clk) disable iff (!rst_n) count <= COUNT_W'(DEPTH));
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) count <= COUNT_W'(DEPTH));
 
   a_full_push_pops :
-  assert property (@(posedge clk) disable iff (!rst_n) push && (count == COUNT_W'(DEPTH)) |-> pop);
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+    push && (count == COUNT_W'(DEPTH)) |-> pop);
 
   a_no_underflow :
-  assert property (@(posedge clk) disable iff (!rst_n) out_valid |-> count != '0);
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) out_valid |-> count != '0);
 
   // Checked only from the second edge after reset, because a reset released
   // at a clock edge leaves that edge's sampled values from reset.
   a_count_step :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
     $past(rst_n) |-> count == $past(count) + COUNT_W'($past(push)) - COUNT_W'($past(pop)));
 
   // HEAD HELD UNTIL TAKEN
   a_out_hold :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
     out_valid && !out_ready |=> out_valid && $stable(
       out_data
   ));
 
   // SOURCE HOLDS ITS WORD
   a_in_hold :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
     in_valid && !in_ready |=> in_valid && $stable(
       in_data
   ));

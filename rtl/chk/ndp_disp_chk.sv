@@ -70,11 +70,20 @@ module ndp_disp_chk
     input logic [           PSEUDO_W-1:0] wake_done_slot
 );
 
+  // START-UP GUARD
+  logic reset_seen;
+
+  ndp_chk_start u_start (
+    .clk       (clk),
+    .rst_n     (rst_n),
+    .reset_seen(reset_seen)
+  );
+
   // ONE ENGINE PER DIRECTION
   for (genvar i = 0; i < ENGINES; i++) begin : g_pair_i
     for (genvar j = i + 1; j < ENGINES; j++) begin : g_pair_j
       a_one_holder :
-      assert property (@(posedge clk) disable iff (!rst_n)
+      assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
         !(slot_busy[i] && slot_busy[j] && (slot_dir[i] == slot_dir[j])));
     end
   end
@@ -171,20 +180,21 @@ module ndp_disp_chk
   end
 
   a_fill_unqueued :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
     fill_valid |-> dir_pending[job_dir_index(1'b0, fill_entry, 1'b0)] == '0 &&
     dir_pending[job_dir_index(1'b0, fill_entry, 1'b1)] == '0 && !(tracked_enq && job_data.entry == fill_entry));
 
   a_fresh_waits :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
     tracked_enq && fresh_now && undecided_now && dir_pending[job_dir] == '0 |-> enq_gate);
 
   a_served_never_waits :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
     tracked_enq && served[job_data.entry] |-> !enq_gate);
 
   a_untracked_never_gated :
-  assert property (@(posedge clk) disable iff (!rst_n) job_enq && job_data.pseudo |-> !enq_gate);
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+    job_enq && job_data.pseudo |-> !enq_gate);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -248,33 +258,34 @@ module ndp_disp_chk
     end
 
     a_cmd_hold :
-    assert property (@(posedge clk) disable iff (!rst_n)
+    assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       held |-> cmd_valid[e] && (engine_cmd == held_cmd));
 
     a_cmd_dir :
-    assert property (@(posedge clk) disable iff (!rst_n)
+    assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       cmd_valid[e] |-> slot_busy[e] &&
       (job_dir_index(
         engine_cmd.job.pseudo, engine_cmd.job.entry, engine_cmd.job.dir
     ) == slot_dir[e]));
 
     a_fresh_starts :
-    assert property (@(posedge clk) disable iff (!rst_n)
+    assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       cmd_valid[e] && engine_cmd.job.fresh |-> engine_cmd.start);
 
     a_pseudo_ctx :
-    assert property (@(posedge clk) disable iff (!rst_n)
+    assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       cmd_valid[e] && engine_cmd.start && engine_cmd.job.pseudo |-> (engine_cmd.ctx == '0));
 
     a_done_ready :
-    assert property (@(posedge clk) disable iff (!rst_n) done_ready[e] |-> done_valid[e]);
+    assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      done_ready[e] |-> done_valid[e]);
 
     logic [PSEUDO_W-1:0] cmd_bucket;
 
     assign cmd_bucket = flow_pseudo(engine_cmd.job.flow_id);
 
     a_untracked_first :
-    assert property (@(posedge clk) disable iff (!rst_n)
+    assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       cmd_take[e] && !engine_cmd.job.pseudo && ticketed[engine_cmd.job.handle] |->
       untracked_decided[cmd_bucket] >= ticket[engine_cmd.job.handle]);
   end
@@ -349,54 +360,58 @@ module ndp_disp_chk
 
   for (genvar e = 0; e < ENGINES; e++) begin : g_hold_rules
     a_start_owner :
-    assert property (@(posedge clk) disable iff (!rst_n)
+    assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       cmd_valid[e] && cmd[e].start |-> start_clear[e]);
 
     a_period_owner :
-    assert property (@(posedge clk) disable iff (!rst_n)
+    assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       cmd_valid[e] && !cmd[e].start |-> holding[e] && (held_dir[e] == cmd_dir[e]));
 
     a_arrival_order :
-    assert property (@(posedge clk) disable iff (!rst_n) cmd_take[e] |-> order_ok[e]);
+    assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      cmd_take[e] |-> order_ok[e]);
   end
 
   // QUEUE STATE AND FIFOS
   a_init_first :
-  assert property (@(posedge clk) disable iff (!rst_n) job_ready |-> init_done);
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) job_ready |-> init_done);
 
   a_ready_room :
-  assert property (@(posedge clk) disable iff (!rst_n) ready_push |-> ready_in_ready);
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+    ready_push |-> ready_in_ready);
 
   a_write_room :
-  assert property (@(posedge clk) disable iff (!rst_n) enq_push |-> wr_in_ready);
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) enq_push |-> wr_in_ready);
 
   a_rd_tag :
-  assert property (@(posedge clk) disable iff (!rst_n) rd_rsp_valid |-> rd_tag_valid);
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+    rd_rsp_valid |-> rd_tag_valid);
 
   a_ld_tag :
-  assert property (@(posedge clk) disable iff (!rst_n) ld_rsp_valid |-> ld_tag_valid);
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+    ld_rsp_valid |-> ld_tag_valid);
 
   // PORT HOLDS
   a_ptab_wr_hold :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
     ptab_wr_valid && !ptab_wr_ready |=> ptab_wr_valid && $stable(
       ptab_wr_handle
   ));
 
   a_ptab_rd_hold :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
     ptab_rd_valid && !ptab_rd_ready |=> ptab_rd_valid && $stable(
       ptab_rd_handle
   ));
 
   a_ld_hold :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
     ld_valid && !ld_ready |=> ld_valid && $stable(
       ld_entry
   ));
 
   a_st_hold :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
     st_valid && !st_ready |=> st_valid && $stable(
       st_entry
   ));
@@ -405,32 +420,35 @@ module ndp_disp_chk
   // Every slot index that reads a request or marks a response names one of
   // the pick's requesters.
   a_rd_pick_slot :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
     rd_pick_load |-> 32'(rd_pick_slot) < ENGINES + 1);
 
   a_rd_done_slot :
-  assert property (@(posedge clk) disable iff (!rst_n) rd_done |-> 32'(rd_done_slot) < ENGINES + 1);
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+    rd_done |-> 32'(rd_done_slot) < ENGINES + 1);
 
   a_ld_pick_slot :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
     ld_pick_load |-> 32'(ld_pick_slot) < ENGINES);
 
   a_ld_done_slot :
-  assert property (@(posedge clk) disable iff (!rst_n) ld_done |-> 32'(ld_done_slot) < ENGINES);
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+    ld_done |-> 32'(ld_done_slot) < ENGINES);
 
   a_st_pick_slot :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
     st_pick_load |-> 32'(st_pick_slot) < ENGINES);
 
   a_st_done_slot :
-  assert property (@(posedge clk) disable iff (!rst_n) st_done |-> 32'(st_done_slot) < ENGINES);
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+    st_done |-> 32'(st_done_slot) < ENGINES);
 
   a_wake_pick_slot :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
     wake_pick_load |-> 32'(wake_pick_slot) < PSEUDO_DIRS);
 
   a_wake_done_slot :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
     wake_done |-> 32'(wake_done_slot) < PSEUDO_DIRS);
 
 endmodule

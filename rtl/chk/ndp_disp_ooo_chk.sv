@@ -70,6 +70,15 @@ module ndp_disp_ooo_chk
     /* verilator lint_on UNUSEDSIGNAL */
 );
 
+  // START-UP GUARD
+  logic reset_seen;
+
+  ndp_chk_start u_start (
+    .clk       (clk),
+    .rst_n     (rst_n),
+    .reset_seen(reset_seen)
+  );
+
   // SORTED WITHOUT OVERLAP
   logic unsorted;
   logic bad_count;
@@ -96,10 +105,10 @@ module ndp_disp_ooo_chk
   end
 
   a_sorted :
-  assert property (@(posedge clk) disable iff (!rst_n) !unsorted);
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) !unsorted);
 
   a_count :
-  assert property (@(posedge clk) disable iff (!rst_n) !bad_count);
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) !bad_count);
 
   // THREE WAYS A SET
   logic too_many_ways;
@@ -122,7 +131,7 @@ module ndp_disp_ooo_chk
   end
 
   a_three_ways :
-  assert property (@(posedge clk) disable iff (!rst_n) !too_many_ways);
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) !too_many_ways);
 
   // POOL
   logic [31:0] cells_sum;
@@ -144,7 +153,7 @@ module ndp_disp_ooo_chk
   end
 
   a_pool_cap :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
     (32'(held_cells) == cells_sum) && (held_cells <= OOO_POOL_W'(OOO_POOL_CELLS)));
 
   // CELLS OF AN ENTRY
@@ -186,13 +195,13 @@ module ndp_disp_ooo_chk
   end
 
   a_dir_cells :
-  assert property (@(posedge clk) disable iff (!rst_n) !bad_dir_cells);
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) !bad_dir_cells);
 
   a_entry_cap :
-  assert property (@(posedge clk) disable iff (!rst_n) !over_entry);
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) !over_entry);
 
   a_purge_in_list :
-  assert property (@(posedge clk) disable iff (!rst_n) !bad_purge);
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) !bad_purge);
 
   // LOOK-UP CURRENT
   // The look-up registers of a job in the decision stage match a look-up of
@@ -221,7 +230,7 @@ module ndp_disp_ooo_chk
   end
 
   a_lookup_current :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
     look_valid |-> (look_dir == now_dir) && (look_entry == now_entry) &&
     (look_ways == now_ways) && (look_free == now_free));
 
@@ -231,20 +240,20 @@ module ndp_disp_ooo_chk
   // update is pending while a job is decided. A release may take the head
   // that a pending mark alone points at.
   a_update_alone :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
     !(drain && upd_touch[drain_index]) && !(release_go && upd_writes[release_index]) &&
     ((timeout_set & upd_touch) == '0));
 
   a_update_not_freeing :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
     ((upd_touch & dir_freeing) == '0) && ((upd_opens & dir_valid) == '0));
 
   a_update_between :
-  assert property (@(posedge clk) disable iff (!rst_n) !(upd_valid && look_valid));
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) !(upd_valid && look_valid));
 
   // An allocated direction is valid with the tick of its update cycle.
   a_alloc_stamped :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
     (upd_opens != '0) |=> ((dir_valid & $past(upd_opens)) == $past(upd_opens)) &&
     (dir_stamp[$past(onehot_index(64'(upd_opens)))] == $past(now)));
 
@@ -309,16 +318,17 @@ module ndp_disp_ooo_chk
   end
 
   a_request_frees :
-  assert property (@(posedge clk) disable iff (!rst_n) !late_free);
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) !late_free);
 
   a_free_stops :
-  assert property (@(posedge clk) disable iff (!rst_n) !bad_stop);
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) !bad_stop);
 
   c_request_free :
-  cover property (@(posedge clk) disable iff (!rst_n) (requested & dir_freeing) != '0);
+  cover property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+    (requested & dir_freeing) != '0);
 
   c_free_stopped :
-  cover property (@(posedge clk) disable iff (!rst_n)
+  cover property (@(posedge clk) disable iff (!rst_n || !reset_seen)
     (past_freeing & dir_valid & ~dir_freeing) != '0);
 
   // ONE EXIT PER SEGMENT
@@ -351,31 +361,32 @@ module ndp_disp_ooo_chk
   end
 
   a_take_once :
-  assert property (@(posedge clk) disable iff (!rst_n) take |-> !held[take_handle]);
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) take |-> !held[take_handle]);
 
   a_release_held :
-  assert property (@(posedge clk) disable iff (!rst_n) release_go |-> held[release_handle]);
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+    release_go |-> held[release_handle]);
 
   a_drain_held :
-  assert property (@(posedge clk) disable iff (!rst_n) drain |-> held[drain_handle]);
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) drain |-> held[drain_handle]);
 
   a_exit_once :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
     !(release_go && drain && (release_handle == drain_handle)));
 
   a_held_total :
-  assert property (@(posedge clk) disable iff (!rst_n) held_total == segs_sum);
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) held_total == segs_sum);
 
   // PINS KEPT
   // A held segment leaves with its pin and with no cells counted, whichever
   // way it leaves.
   a_cmd_pin :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
     cmd_valid |-> cmd_data.pinned && !cmd_data.counted && !cmd_data.bypass &&
     (cmd_data.reason inside {RSN_OOO_TABLE, RSN_OOO_POOL, RSN_OVERLAP, RSN_RST_INEXACT, RSN_CLOSED}));
 
   a_reentry_held :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
     reentry_valid |-> reentry_data.hold && !reentry_data.counted && !reentry_data.pseudo);
 
   // RELEASE ORDER AND EXIT
@@ -432,18 +443,18 @@ module ndp_disp_ooo_chk
   end
 
   a_release_at_mark :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
     release_go |-> release_seq == ((mark_go && (mark_index == release_index)) ?
                                    mark_end : marked_end[release_index]));
 
   a_release_first :
-  assert property (@(posedge clk) disable iff (!rst_n) release_go |-> release_first);
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) release_go |-> release_first);
 
   a_release_one :
-  assert property (@(posedge clk) disable iff (!rst_n) release_go |-> !reentry_open);
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) release_go |-> !reentry_open);
 
   a_release_leaves :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
     release_go |=> !release_present &&
     (dir_count[release_past_index] == release_past_count - OOO_COUNT_W'(1)));
 

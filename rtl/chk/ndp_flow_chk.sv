@@ -168,6 +168,15 @@ module ndp_flow_chk
     /* verilator lint_on UNUSEDSIGNAL */
 );
 
+  // START-UP GUARD
+  logic reset_seen;
+
+  ndp_chk_start u_start (
+    .clk       (clk),
+    .rst_n     (rst_n),
+    .reset_seen(reset_seen)
+  );
+
   logic [   MSHRS-1:0] alloc_match;
   logic [    WAYS-1:0] key_dup;
   logic [    WAYS-1:0] way_cached;
@@ -301,39 +310,44 @@ module ndp_flow_chk
   // TABLE ERRORS
   // an MSHR whose read failed walks its packets out next
   a_error_walks :
-  assert property (@(posedge clk) disable iff (!rst_n) read_error |=> mshr_walk[$past(
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+    read_error |=> mshr_walk[$past(
       read_error_idx
   )]);
 
   a_failed_walks :
-  assert property (@(posedge clk) disable iff (!rst_n) failed_walking == '1);
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) failed_walking == '1);
 
   // PINS
   a_pin_underflow :
-  assert property (@(posedge clk) disable iff (!rst_n) pin_op |-> pin_count != '0);
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) pin_op |-> pin_count != '0);
 
   // a packet's TCP write is applied before its pin release
   a_tcp_before_pin :
-  assert property (@(posedge clk) disable iff (!rst_n) pin_rel_valid && pin_rel_ready |-> !tcp_wr_valid);
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+    pin_rel_valid && pin_rel_ready |-> !tcp_wr_valid);
 
   a_cells_underflow :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
     pin_cells_op |-> cells_count >= CELL_CNT_W'(cells_sub));
 
   a_victim_unpinned :
-  assert property (@(posedge clk) disable iff (!rst_n) install_take && victim_valid |-> victim_pin == '0);
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+    install_take && victim_valid |-> victim_pin == '0);
 
   // KEYS
   a_key_unique :
-  assert property (@(posedge clk) disable iff (!rst_n) install_take |-> key_dup == '0);
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+    install_take |-> key_dup == '0);
 
   // the installed flow's first packet holds the pin taken at install
   a_pinned_replay_hits :
-  assert property (@(posedge clk) disable iff (!rst_n) pinned_replay |-> hit_vec != '0);
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+    pinned_replay |-> hit_vec != '0);
 
   // stage 2 sees every tag, valid and dirty update of the cycles before
   a_tags_fresh :
-  assert property (@(posedge clk) disable iff (!rst_n) tag_read && $past(
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) tag_read && $past(
       tag_we
   ) && $past(
       stage2_set
@@ -344,28 +358,31 @@ module ndp_flow_chk
   assign bits_now = bits_stored(bits_held, stage2_set, bits_pending);
 
   a_valid_fresh :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
     tag_read |-> set_valid == bits_now.valid && set_dirty == bits_now.dirty);
 
   // a new packet never hits an entry whose parked packets still replay
   a_replay_order :
-  assert property (@(posedge clk) disable iff (!rst_n) new_hit |-> guard_hit == '0);
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) new_hit |-> guard_hit == '0);
 
   a_replay_first :
-  assert property (@(posedge clk) disable iff (!rst_n) replay_offered |-> replay_grant);
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+    replay_offered |-> replay_grant);
 
   // WAYS
   // no install names a DRAM way that is cached or still being written back
   a_way_not_cached :
-  assert property (@(posedge clk) disable iff (!rst_n) install_take |-> way_cached == '0);
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+    install_take |-> way_cached == '0);
 
   a_way_not_in_wb :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
     install_take && !install_merge |-> wb_install_way == '0);
 
   // AGING SWEEP
   a_swept_unpinned :
-  assert property (@(posedge clk) disable iff (!rst_n) swept_cached |-> swept_pin == '0);
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+    swept_cached |-> swept_pin == '0);
 
   // a hold-free request names a cached way that is idle and pinned
   logic swept_idle;
@@ -373,18 +390,20 @@ module ndp_flow_chk
                       (swept_marking && swept_marked);
 
   a_marked_live :
-  assert property (@(posedge clk) disable iff (!rst_n) swept_mark |-> swept_found && !swept_idle);
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+    swept_mark |-> swept_found && !swept_idle);
 
   a_free_pinned_idle :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
     free_decided |-> swept_found && swept_pin != '0 && swept_idle);
 
   a_free_port :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
     free_decided |=> free_valid && free_entry == $past(swept_entry));
 
   a_free_pulse :
-  assert property (@(posedge clk) disable iff (!rst_n) free_valid |-> $past(free_decided));
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+    free_valid |-> $past(free_decided));
 
   // the first byte written for a mark is never that of a cached way
   logic mark_cached;
@@ -399,32 +418,36 @@ module ndp_flow_chk
   end
 
   a_mark_not_cached :
-  assert property (@(posedge clk) disable iff (!rst_n) wb_alloc_en && mark_write |-> !mark_cached);
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+    wb_alloc_en && mark_write |-> !mark_cached);
 
   // the slot a merge takes its record from is kept until the store reads it
   a_merge_held :
-  assert property (@(posedge clk) disable iff (!rst_n) install_take && install_merge |-> merge_held);
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+    install_take && install_merge |-> merge_held);
 
   // a bucket read and a tag write of one bucket are never in flight together
   a_read_apart_from_write :
-  assert property (@(posedge clk) disable iff (!rst_n) read_meets_write == '0);
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) read_meets_write == '0);
 
   a_one_wb_per_way :
-  assert property (@(posedge clk) disable iff (!rst_n) wb_alloc_en |-> wb_same_way == '0);
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+    wb_alloc_en |-> wb_same_way == '0);
 
   // a bucket copy raced by a write-back of its bucket is read again
   a_raced_read_dropped :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
     res_valid && read_raced[res_idx] |=> !mshr_moving[$past(
       res_idx
   )]);
 
   a_hit_unique :
-  assert property (@(posedge clk) disable iff (!rst_n) hit_op |-> $onehot0(hit_vec));
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) hit_op |-> $onehot0(hit_vec));
 
   // MSHRS
   a_one_mshr_per_bucket :
-  assert property (@(posedge clk) disable iff (!rst_n) alloc_en |-> alloc_match == '0);
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+    alloc_en |-> alloc_match == '0);
 
   // OVERFLOW LIST APART FROM THE MSHRS
   // Outside a walk no bucket has an MSHR and a packet on the overflow list,
@@ -464,58 +487,64 @@ module ndp_flow_chk
   end
 
   a_list_apart_from_mshrs :
-  assert property (@(posedge clk) disable iff (!rst_n) !miss_ovf_walk |-> listed_clash == '0);
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+    !miss_ovf_walk |-> listed_clash == '0);
 
   a_mshr_free :
-  assert property (@(posedge clk) disable iff (!rst_n) alloc_en |-> mshr_free_valid);
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) alloc_en |-> mshr_free_valid);
 
   // The MSHR state update decides a taken MSHR apart from the busy states.
   a_mshr_taken_idle :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
                    miss_tags.alloc_en |-> !mshr_valid[miss_tags.park_mshr]);
 
   // QUEUES
   a_park_room :
-  assert property (@(posedge clk) disable iff (!rst_n) park_en && park_new |-> park_free_valid);
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+    park_en && park_new |-> park_free_valid);
 
   a_cmd_room :
-  assert property (@(posedge clk) disable iff (!rst_n) cmd_valid |-> cmd_ready);
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) cmd_valid |-> cmd_ready);
 
   // ends queries and answers never outnumber the queued commands
   a_query_room :
-  assert property (@(posedge clk) disable iff (!rst_n) query_push |-> query_ready);
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) query_push |-> query_ready);
 
   a_answer_room :
-  assert property (@(posedge clk) disable iff (!rst_n) answer_valid |-> answer_ready);
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+    answer_valid |-> answer_ready);
 
   // RESULT CHANNEL
   a_lookup_hold :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
     lookup_valid && !lookup_ready |=> lookup_valid && $stable(
       lookup_data
   ));
 
   // DRAM IDS
   a_ar_id :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
     arvalid |-> arid[AXI_ID_W-1] == 1'b0 && {1'b0, arid[AXI_ID_W-2:0]} < AXI_ID_W'(MSHRS));
 
   a_aw_id :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
     awvalid |-> awid == CLEAR_ID || awid < AXI_ID_W'(WB_SLOTS));
 
   a_ar_hold :
-  assert property (@(posedge clk) disable iff (!rst_n) arvalid && !arready |=> arvalid && $stable(
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+    arvalid && !arready |=> arvalid && $stable(
       arid
   ));
 
   a_aw_hold :
-  assert property (@(posedge clk) disable iff (!rst_n) awvalid && !awready |=> awvalid && $stable(
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+    awvalid && !awready |=> awvalid && $stable(
       awid
   ));
 
   a_w_hold :
-  assert property (@(posedge clk) disable iff (!rst_n) wvalid && !wready |=> wvalid && $stable(
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+    wvalid && !wready |=> wvalid && $stable(
       {wlast, wstrb}
   ));
 
@@ -536,7 +565,8 @@ module ndp_flow_chk
   end
 
   a_w_skew :
-  assert property (@(posedge clk) disable iff (!rst_n) w_skew_q >= -3'sd1 && w_skew_q <= 3'sd2);
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+    w_skew_q >= -3'sd1 && w_skew_q <= 3'sd2);
 
   // PIN COUNTS
   // Pins are counted here from the pipeline's outcomes: an install takes its
@@ -624,22 +654,22 @@ module ndp_flow_chk
   end
 
   a_pin_release_taken :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
     pin_give |-> pins_valid[pin_give_entry] && (pins[pin_give_entry] != '0));
 
   a_pin_count_kept :
-  assert property (@(posedge clk) disable iff (!rst_n) pin_count_bad == '0);
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) pin_count_bad == '0);
 
   a_pin_not_filled :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
     pin_install |-> !pins_valid[out_entry] || (pins[out_entry] == '0));
 
   a_pin_not_retired :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
     retire_en |-> !pins_valid[{retire_set, retire_way}] || (pins[{retire_set, retire_way}] == '0));
 
   a_pin_tag_kept :
-  assert property (@(posedge clk) disable iff (!rst_n) pin_tag_moved == '0);
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) pin_tag_moved == '0);
 
   // MISS BOUND
   // From the decoded last beat of a matching record read (two cycles after
@@ -736,16 +766,16 @@ module ndp_flow_chk
   end
 
   a_miss_install :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
     miss_rec_done |=> miss_inst_req[$past(miss_done_idx)]);
 
   a_miss_walk :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
     miss_open[miss_tags.install_mshr] && miss_tags.install_done && miss_tags.install_ok
     |=> mshr_walk[$past(miss_tags.install_mshr)]);
 
   a_miss_done :
-  assert property (@(posedge clk) disable iff (!rst_n) miss_late == '0);
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) miss_late == '0);
 
 endmodule
 

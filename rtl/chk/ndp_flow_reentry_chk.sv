@@ -12,16 +12,26 @@ module ndp_flow_reentry_chk
     input lk_status_e             cmd_status
 );
 
+  // START-UP GUARD
+  logic reset_seen;
+
+  ndp_chk_start u_start (
+    .clk       (clk),
+    .rst_n     (rst_n),
+    .reset_seen(reset_seen)
+  );
+
   // The held segment's own pin keeps its entry cached, so a re-entry finds
   // the entry valid and pinned and changes no count.
   a_reentry_pinned :
-  assert property (@(posedge clk) disable iff (!rst_n) reentry_op |-> way_valid && (way_pin != '0));
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+    reentry_op |-> way_valid && (way_pin != '0));
 
   a_reentry_no_count :
-  assert property (@(posedge clk) disable iff (!rst_n) reentry_op |-> !meta_we);
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) reentry_op |-> !meta_we);
 
   a_reentry_lookup :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
     reentry_op |-> cmd_valid && (cmd_status == LK_REENTRY));
 
 endmodule

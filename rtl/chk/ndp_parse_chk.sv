@@ -36,6 +36,15 @@ module ndp_parse_chk
     input logic                      frame_cut
 );
 
+  // START-UP GUARD
+  logic reset_seen;
+
+  ndp_chk_start u_start (
+    .clk       (clk),
+    .rst_n     (rst_n),
+    .reset_seen(reset_seen)
+  );
+
   // RESET
   a_quiet_in_reset :
   assert property (@(posedge clk) disable iff (1'b0) !rst_n |-> !rx_tready && !pbuf_valid && !desc_valid && !cmd_valid);
@@ -43,7 +52,7 @@ module ndp_parse_chk
   default clocking cb @(posedge clk);
   endclocking
 
-  default disable iff (!rst_n);
+  default disable iff (!rst_n || !reset_seen);
 
   // INGRESS STREAM
   a_rx_keep_full :

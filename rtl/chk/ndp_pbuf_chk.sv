@@ -39,6 +39,15 @@ module ndp_pbuf_chk
     input logic [CELL_W-1:0]             free_handle
 );
 
+  // START-UP GUARD
+  logic reset_seen;
+
+  ndp_chk_start u_start (
+    .clk       (clk),
+    .rst_n     (rst_n),
+    .reset_seen(reset_seen)
+  );
+
   // SHADOW STATE
   // Every cell is marked free or live. Cells taken by the writer are kept per
   // frame until the frame is done, then filed under its handle. The queues
@@ -123,48 +132,52 @@ module ndp_pbuf_chk
 
   // CELL OWNERSHIP
   a_take_free :
-  assert property (@(posedge clk) disable iff (!rst_n) cell_take |-> free_map[new_cell]);
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+    cell_take |-> free_map[new_cell]);
 
   a_splice_live_chain :
-  assert property (@(posedge clk) disable iff (!rst_n) splice_checked |-> splice_ok);
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) splice_checked |-> splice_ok);
 
   a_read_live :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
     (req_take[0] |-> !free_map[req_cell[0]]) and
     (req_take[1] |-> !free_map[req_cell[1]]) and
     (req_take[2] |-> !free_map[req_cell[2]]));
 
   a_pop_listed :
-  assert property (@(posedge clk) disable iff (!rst_n) pop |-> listed_map[pop_cell]);
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) pop |-> listed_map[pop_cell]);
 
   a_take_queued :
-  assert property (@(posedge clk) disable iff (!rst_n) cell_take |-> queued_map[new_cell]);
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+    cell_take |-> queued_map[new_cell]);
 
   // CELL COUNT
   a_list_count :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
     (list_count == (CELL_W + 1)'($countones(listed_map))) &&
     ((CELL_W + 1)'(queue_count) == (CELL_W + 1)'($countones(queued_map))));
 
   a_free_conserved :
-  assert property (@(posedge clk) disable iff (!rst_n) free_cells == free_total);
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) free_cells == free_total);
 
   a_free_bound :
-  assert property (@(posedge clk) disable iff (!rst_n) free_cells <= (CELL_W + 1)'(CELLS));
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+    free_cells <= (CELL_W + 1)'(CELLS));
 
   // WRITE PORT
   a_last_bytes :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
     wr_valid && wr_last |-> (wr_bytes != '0) && (wr_bytes <= 7'(KEEP_W)));
 
   a_done_cells :
-  assert property (@(posedge clk) disable iff (!rst_n) done |-> done_cells == frame_size);
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+    done |-> done_cells == frame_size);
 
   a_ready_in_reset :
   assert property (@(posedge clk) !rst_n |-> !wr_ready && !free_ready);
 
   a_free_hold :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
     free_valid && !free_ready |=> free_valid && $stable(
       free_handle
   ));

@@ -48,6 +48,15 @@ module ndp_regs_chk
     input logic       irq
 );
 
+  // START-UP GUARD
+  logic reset_seen;
+
+  ndp_chk_start u_start (
+    .clk       (clk),
+    .rst_n     (rst_n),
+    .reset_seen(reset_seen)
+  );
+
   localparam int STAGE_DEPTH = 1024;
   localparam int PAUSE_LEVEL = 640;
   localparam int PAGE_BEATS = 64;
@@ -66,10 +75,11 @@ module ndp_regs_chk
 
   // AXI4-LITE RESPONSES
   a_b_hold :
-  assert property (@(posedge clk) disable iff (!rst_n) bvalid && !bready |=> bvalid);
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) bvalid && !bready |=> bvalid);
 
   a_r_hold :
-  assert property (@(posedge clk) disable iff (!rst_n) rvalid && !rready |=> rvalid && $stable(
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+    rvalid && !rready |=> rvalid && $stable(
       rdata
   ));
 
@@ -78,7 +88,7 @@ module ndp_regs_chk
 
   // LOADER BURSTS
   a_ar_hold :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
     arvalid && !dram_arready |=> arvalid && $stable(
       araddr
   ) && $stable(
@@ -86,35 +96,37 @@ module ndp_regs_chk
   ));
 
   a_ar_page :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
     arvalid |-> 32'(araddr[11:6]) + 32'(arlen) < PAGE_BEATS);
 
   a_ar_aligned :
-  assert property (@(posedge clk) disable iff (!rst_n) arvalid |-> araddr[5:0] == '0);
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+    arvalid |-> araddr[5:0] == '0);
 
   a_ar_id :
-  assert property (@(posedge clk) disable iff (!rst_n) arvalid |-> arid == AXI_ID_LOADER);
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+    arvalid |-> arid == AXI_ID_LOADER);
 
   a_stage_reserved :
-  assert property (@(posedge clk) disable iff (!rst_n) reserved <= 13'(STAGE_DEPTH));
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) reserved <= 13'(STAGE_DEPTH));
 
   a_stage_room :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
     stage_push |-> stage_count != 11'(STAGE_DEPTH));
 
   // ROWS ONLY WHILE PAUSED
   a_row_paused :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
     tab_wr_valid && (tab_wr_sel == TW_ROW) |-> pause_req && $past(
       paused
   ));
 
   a_swap_paused :
-  assert property (@(posedge clk) disable iff (!rst_n) swap |-> pause_req && paused);
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) swap |-> pause_req && paused);
 
   // The pause starts with the staging level reached or the whole image in.
   a_pause_staged :
-  assert property (@(posedge clk) disable iff (!rst_n) $rose(
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) $rose(
       pause_req
   ) |-> ($past(
       stage_count
@@ -127,7 +139,7 @@ module ndp_regs_chk
   // No pause follows an error response seen in or before the cycle that
   // would raise it.
   a_no_pause_after_error :
-  assert property (@(posedge clk) disable iff (!rst_n) $rose(
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) $rose(
       pause_req
   ) |-> !$past(
       load_failed
@@ -137,7 +149,7 @@ module ndp_regs_chk
 
   // SCAN HALTED
   a_halt_edge :
-  assert property (@(posedge clk) disable iff (!rst_n) $past(
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) $past(
       rst_n
   ) && $changed(
       scan_halted
@@ -146,21 +158,21 @@ module ndp_regs_chk
   ));
 
   a_halt_set :
-  assert property (@(posedge clk) disable iff (!rst_n) $fell(
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) $fell(
       pause_req
   ) && $past(
       beat_error
   ) |-> scan_halted);
 
   a_halt_clear :
-  assert property (@(posedge clk) disable iff (!rst_n) $fell(
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) $fell(
       pause_req
   ) && $past(
       swap
   ) |-> !scan_halted);
 
   a_halt_rise_cause :
-  assert property (@(posedge clk) disable iff (!rst_n) $past(
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) $past(
       rst_n
   ) && $rose(
       scan_halted
@@ -171,35 +183,37 @@ module ndp_regs_chk
   // LOAD END
   // Busy falls with every requested beat returned and no row left staged.
   a_busy_drained :
-  assert property (@(posedge clk) disable iff (!rst_n) $fell(
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) $fell(
       load_busy
   ) |-> !arvalid && (received == issued) && !beat_valid && (stage_count == '0));
 
   a_end_flags :
-  assert property (@(posedge clk) disable iff (!rst_n) $fell(
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) $fell(
       load_busy
   ) |-> (load_error ? int_status[INT_LOAD_ERROR] : int_status[INT_LOAD_DONE]));
 
   a_done_flag_rise :
-  assert property (@(posedge clk) disable iff (!rst_n) $rose(
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) $rose(
       int_status[INT_LOAD_DONE]
   ) |-> $fell(
       load_busy
   ) && !load_error);
 
   a_error_flag_rise :
-  assert property (@(posedge clk) disable iff (!rst_n) $rose(
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) $rose(
       int_status[INT_LOAD_ERROR]
   ) |-> $fell(
       load_busy
   ) && load_error);
 
   a_error_rise :
-  assert property (@(posedge clk) disable iff (!rst_n) $rose(load_error) |-> $fell(load_busy));
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+    $rose(load_error) |-> $fell(load_busy));
 
   // INTERRUPT LEVEL
   a_irq :
-  assert property (@(posedge clk) disable iff (!rst_n) ##1 irq == $past(|(int_status & int_mask)));
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+    ##1 irq == $past(|(int_status & int_mask)));
 
 endmodule
 

@@ -45,12 +45,21 @@ module ndp_scan_chk
     input logic [VQ_COUNT_W-1:0] vq_count
 );
 
+  // START-UP GUARD
+  logic reset_seen;
+
+  ndp_chk_start u_start (
+    .clk       (clk),
+    .rst_n     (rst_n),
+    .reset_seen(reset_seen)
+  );
+
   localparam logic [ENGINE_W-1:0] ENGINE_COUNT = ENGINE_W'(ENGINES);
   localparam logic [2:0] MATCH_SLOTS = 3'(MAX_MATCHES);
 
   default clocking cb @(posedge clk);
   endclocking
-  default disable iff (!rst_n);
+  default disable iff (!rst_n || !reset_seen);
 
   // READ REQUESTS
   a_req_hold :

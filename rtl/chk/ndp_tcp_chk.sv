@@ -47,6 +47,15 @@ module ndp_tcp_chk
     input logic [ENTRY_W-1:0] open_entry
 );
 
+  // START-UP GUARD
+  logic reset_seen;
+
+  ndp_chk_start u_start (
+    .clk       (clk),
+    .rst_n     (rst_n),
+    .reset_seen(reset_seen)
+  );
+
   function automatic logic tracked(input lk_status_e status);
     return (status == LK_HIT) || (status == LK_NEW) || (status == LK_PICKUP) ||
            (status == LK_RESET_CMD) || (status == LK_REENTRY);
@@ -68,26 +77,28 @@ module ndp_tcp_chk
 
   // ONE OUTPUT PER LOOKUP
   a_one_output :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
     s3_go |-> (32'(rule_job_valid) + 32'(rule_cmd_valid) == 32'd1));
 
   a_reset_marker :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
     s3_go && (s3_status == LK_RESET_CMD) |-> rule_job_valid && rule_job.hold && rule_job.closes);
 
   a_write_tracked :
-  assert property (@(posedge clk) disable iff (!rst_n) s3_go && rule_wr_valid |-> tracked(
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+    s3_go && rule_wr_valid |-> tracked(
       s3_status
   ) && (s3_status != LK_REJECT));
 
   a_reset_writes :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
     s3_go && (s3_status == LK_RESET_CMD) |-> rule_wr_valid);
 
   // READ-MODIFY-WRITE WINDOW
   // Two operations on one entry are never in S2 and S3 together.
   a_no_entry_overlap :
-  assert property (@(posedge clk) disable iff (!rst_n) s2_valid && s3_valid && tracked(
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+    s2_valid && s3_valid && tracked(
       s2_status
   ) && tracked(
       s3_status
@@ -97,7 +108,7 @@ module ndp_tcp_chk
   // At most ten writes can be pushed between a lookup's read of the count and
   // its check, and the history must still hold every one of them.
   a_cells_unseen :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
     s1_go && s1_tracked |-> (unseen <= WR_COUNT_W'(CELL_DEPTH)));
 
   // an add the count missed that is not the newest write
@@ -110,36 +121,36 @@ module ndp_tcp_chk
   end
 
   c_cells_unseen :
-  cover property (@(posedge clk) disable iff (!rst_n)
+  cover property (@(posedge clk) disable iff (!rst_n || !reset_seen)
     s1_go && s1_tracked && (|unseen_match));
 
   // OUTPUT HOLD
   a_job_hold :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
     job_valid && !job_ready |=> job_valid && $stable(
       job_data
   ));
 
   a_cmd_hold :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
     cmd_valid && !cmd_ready |=> cmd_valid && $stable(
       cmd_data
   ));
 
   a_wr_hold :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
     wr_valid && !wr_ready |=> wr_valid && $stable(
       wr_data
   ));
 
   // OUTPUT FIELDS
   a_pseudo_job :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
     job_valid && job_data.pseudo |->
     (job_data.kind == SK_RESTART) && job_data.restart && !job_data.counted && !job_data.fresh);
 
   a_tracked_job :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
     job_valid && !job_data.pseudo |->
     (job_data.counted == !job_data.hold) && !job_data.restart && (job_data.kind != SK_RESTART));
 
@@ -147,28 +158,28 @@ module ndp_tcp_chk
   // A held segment writes nothing, so it changes no TCP state and adds no
   // cells, and a released one is never held again.
   a_hold_no_write :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
     s3_go && rule_job_valid && rule_job.hold && (s3_status != LK_RESET_CMD) |-> !rule_wr_valid);
 
   a_hold_once :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
     s3_go && (s3_status == LK_REENTRY) |-> !(rule_job_valid && rule_job.hold));
 
   a_hold_fields :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
     job_valid && job_data.hold && !job_data.closes |->
     !job_data.rec_write && !job_data.fresh &&
     ((job_data.pay_len != '0) || job_data.flags[TCP_FIN] || job_data.flags[TCP_RST]) &&
     !job_data.flags[TCP_SYN]);
 
   a_record_data :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
     job_valid && job_data.rec_write |->
     (job_data.kind == SK_INORDER) && (job_data.pay_len != '0));
 
   // An honoured RST with data is scanned in order and takes no record.
   a_rst_data :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
     job_valid && !job_data.pseudo && !job_data.hold && job_data.flags[TCP_RST] &&
     (job_data.pay_len != '0) |-> (job_data.kind == SK_INORDER) && !job_data.rec_write &&
     job_data.closes);
@@ -176,13 +187,13 @@ module ndp_tcp_chk
   // RETRANSMISSIONS
   // Only the cell count of the entry may change.
   a_retrans_no_state :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
     s3_go && rule_job_valid && (rule_job.kind == SK_RETRANS) |->
     rule_wr_valid && !rule_wr.ctx_en && !rule_wr.state_en &&
     (rule_wr.cells_add == rule_job.cells));
 
   a_retrans_records :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
     job_valid && (job_data.kind == SK_RETRANS) |->
     (job_data.pay_len != '0) && !job_data.rec_write && !job_data.fresh &&
     (job_data.rec_count != '0) && (job_data.rec_count <= (REC_W + 1)'(RECS)) &&
@@ -192,16 +203,16 @@ module ndp_tcp_chk
   ) == 32'(job_data.pay_len)));
 
   a_record_fields_retrans :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
     job_valid && (job_data.kind != SK_RETRANS) |->
     (job_data.rec_count == '0) && !job_data.rec_next && !job_data.rec_at_n);
 
   c_retrans :
-  cover property (@(posedge clk) disable iff (!rst_n)
+  cover property (@(posedge clk) disable iff (!rst_n || !reset_seen)
     job_valid && job_ready && (job_data.kind == SK_RETRANS) && (job_data.rec_count > 1));
 
   a_cmd_reason :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
     cmd_valid |-> (cmd_data.reason != RSN_NONE) && !cmd_data.bypass && !cmd_data.counted);
 
   // OPEN NOTICE
@@ -209,23 +220,23 @@ module ndp_tcp_chk
   // command. Only a SYN without ACK reopens, and every one with RST is
   // dropped without a job.
   a_open_once :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
     open_valid == $past(s3_go && s3_reopened));
 
   a_open_output :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
     open_valid |-> (job_valid && !job_data.pseudo && (job_data.entry == open_entry) &&
                     job_data.flags[TCP_SYN] && !job_data.flags[TCP_ACK]) ||
                    (cmd_valid && (cmd_data.entry == open_entry) && !job_valid));
 
   c_open_job :
-  cover property (@(posedge clk) disable iff (!rst_n) open_valid && job_valid);
+  cover property (@(posedge clk) disable iff (!rst_n || !reset_seen) open_valid && job_valid);
 
   c_open_dropped :
-  cover property (@(posedge clk) disable iff (!rst_n) open_valid && cmd_valid);
+  cover property (@(posedge clk) disable iff (!rst_n || !reset_seen) open_valid && cmd_valid);
 
   a_wr_state :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
     wr_valid && wr_data.state_en |-> (wr_data.state != FS_FREE));
 
 endmodule

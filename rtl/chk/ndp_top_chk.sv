@@ -18,6 +18,15 @@ module ndp_top_chk
   input logic [CELL_W:0] free_cells
 );
 
+  // START-UP GUARD
+  logic reset_seen;
+
+  ndp_chk_start u_start (
+    .clk       (clk),
+    .rst_n     (rst_n),
+    .reset_seen(reset_seen)
+  );
+
   // NOTHING TAKEN OR OFFERED IN RESET
   // Synchronous reset clears the flops at the first edge with rst_n low, so
   // the rule holds from the second cycle of reset on. A sequence of two
@@ -31,6 +40,7 @@ module ndp_top_chk
 
   // CELLS
   a_free_cells_bound :
-  assert property (@(posedge clk) disable iff (!rst_n) free_cells <= (CELL_W + 1)'(CELLS));
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+    free_cells <= (CELL_W + 1)'(CELLS));
 
 endmodule

@@ -24,5 +24,6 @@ rtl/flow/ndp_flow_tags.sv
 rtl/flow/ndp_flow_update.sv
 rtl/flow/ndp_flow_victim.sv
 rtl/flow/ndp_flow_wb.sv
+rtl/chk/ndp_chk_start.sv
 rtl/chk/ndp_flow_chk.sv
 dv/unit/flow/ndp_flow_wrap.sv

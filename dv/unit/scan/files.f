@@ -18,6 +18,7 @@ rtl/scan/ndp_scan_jobs.sv
 rtl/scan/ndp_scan_resolver.sv
 rtl/scan/ndp_scan_table.sv
 rtl/scan/ndp_scan_verify.sv
+rtl/chk/ndp_chk_start.sv
 rtl/chk/ndp_scan_chk.sv
 rtl/chk/ndp_scan_engine_chk.sv
 dv/unit/scan/ndp_scan_wrap.sv
