@@ -169,11 +169,19 @@ Verification gaps
   its command, offer no held segments and model the engines.
 * The equivalence of mutant M31 holds only while the frame report and the
   metadata write are read in cycles with their strobe, which ndp_parse and
-  the metadata RAM do today. Mutants M23 and M37 are the two waivers. M23's
-  extra loop turn drives an index that the array does not have. M37 holds
+  the metadata RAM do today. Mutant M37 is the only waiver, and it holds
   only while at most three frames between the pick and the commit of
   ndp_act hold header jobs, fewer than the four that ndp_act_hdr takes, so a
   change of that pipeline or of ``HDR_DEPTH`` must recheck it.
+* Mutant M23 is proved equivalent on the five parameter sets of
+  ndp_parse_sum that the design builds, under the language's rule that a
+  write past the end of an unpacked array is dropped. Verilator lint and
+  slang at its default strictness reject the mutated file, and with the
+  diagnostic lowered read_slang puts the write onto element 0, so the
+  mutated side is read by yosys's own Verilog frontend. The old waiver,
+  which said that simulation and synthesis both discard the write, was not
+  accurate. The wrapper ``dv/formal/ndp_parse_sum_eqy.sv`` writes the sizes
+  out, so a change of a tree's size in the parser must be made there too.
 * Mutant M28 is killed only on the four-state simulator, by the scan
   checker's ``a_cmap_known`` in ``test_flow.HandshakeAlertCloseTest``. Its
   extra loop turn writes lane 0 of a class-map word from bits past the end

@@ -1514,12 +1514,42 @@ top-level tests. The pin proof checks an install followed back to back by
 three operations on its set, which puts every operation within the set
 pipeline's two-write forwarding window of another.
 
-Mutant M31 (``dv/mutants/table.csv``) is proved equivalent with eqy by
-``dv/formal/eqy_pbuf_wr.eqy``, which ``make mutants`` runs on a copy of
-``rtl/`` holding the fault. The frame writer is compared through a harness
-that passes the fields of the frame report and of the metadata write only
-in a cycle with their strobe, because ndp_parse and the metadata RAM read
-them only then. The row passes only when eqy passes.
+Mutants M31 and M23 (``dv/mutants/table.csv``) are proved equivalent with
+eqy, which ``make mutants`` runs on a copy of ``rtl/`` holding the fault. A
+row passes only when eqy passes. For M31, ``dv/formal/eqy_pbuf_wr.eqy``
+compares the frame writer through a harness that passes the fields of the
+frame report and of the metadata write only in a cycle with their strobe,
+because ndp_parse and the metadata RAM read them only then.
+
+M23 runs the adder loop of ndp_parse_sum once too often, and the extra turn
+writes ``sum[OUTS]``, past the end of the array. The language drops such a
+write. Verilator lint (SELRANGE and MULTIDRIVEN) and slang at its default
+strictness reject the mutated file, so the earlier waiver, which said that
+simulation and synthesis both discard the write, was not accurate. With the
+diagnostic lowered to a warning, read_slang put the write onto element 0 and
+eqy failed on every tree. Verilator with its warnings waived did the same in
+a small test. ``dv/formal/eqy_parse_sum.eqy`` therefore reads the design
+with read_slang at its default strictness and the mutated copy with
+yosys's own Verilog frontend, which drops the write.
+
+The wrapper ``dv/formal/ndp_parse_sum_eqy.sv`` holds one tree for each
+parameter set the design builds, all with two adder levels a stage:
+
+======  ====  ======================================
+N       W     instances
+======  ====  ======================================
+15      24    u_ip_hdr_sum
+8       24    u_addr_sum
+61      24    u_region_sum
+16      24    u_fix_sum, u_home_sum
+32      29    u_tail_sum
+======  ====  ======================================
+
+Each tree is compared at its output, with its registers inside the
+partition, by k-induction of depth 4, and the check takes about 7 s. It
+failed on copies where an adder adds its first operand twice or subtracts,
+at a registered and at a combinational level, and on two such copies that
+also hold M23.
 
 ``make sim-check`` runs ``test_flow.HandshakeAlertCloseTest`` of the small
 build on the simulator named in ``tools/README.rst`` with every bound
@@ -1574,7 +1604,7 @@ row that survives every test tried may instead be listed with its reason in
 ``dv/mutants/known_survivors.txt`` and in the known issues, and it then
 takes one of the same two waivers. The target fails before any run when the
 waived and listed rows together are more than two, and every run ends with
-the waivers taken. Today M23 and M37 are waived and no row is listed.
+the waivers taken. Today M37 is the only waived row and no row is listed.
 
 M28 turns the loop that stages the class map once too often, and the extra
 turn writes lane 0 of the addressed word from bits past the end of the
@@ -1585,8 +1615,8 @@ runs ``test_flow.HandshakeAlertCloseTest`` on the four-state simulator, where
 ``a_cmap_known`` of the scan checker fails for each of the four class-map
 words at the image load, while the test itself passes. The assertion
 requires every lane of a written class-map word to hold a known class. The
-same run on copies holding M23 and M37 passed, as the reasons of their
-waivers predict.
+same run on copies holding M23 and M37 passed, as the proof of M23 and
+the waiver of M37 predict.
 
 The mutants run in lanes, one for each worker (two cores). A lane holds one
 copy of the sources and, for each model, a build folder and a saved copy of
