@@ -1527,10 +1527,15 @@ write. Verilator lint (SELRANGE and MULTIDRIVEN) and slang at its default
 strictness reject the mutated file, so the earlier waiver, which said that
 simulation and synthesis both discard the write, was not accurate. With the
 diagnostic lowered to a warning, read_slang put the write onto element 0 and
-eqy failed on every tree. Verilator with its warnings waived did the same in
-a small test. ``dv/formal/eqy_parse_sum.eqy`` therefore reads the design
-with read_slang at its default strictness and the mutated copy with
-yosys's own Verilog frontend, which drops the write.
+eqy failed on every tree. ``dv/formal/eqy_parse_sum.eqy`` therefore reads
+the design with read_slang at its default strictness and the mutated copy
+with yosys's own Verilog frontend, which drops the write. The test models
+build with Verilator's warnings not fatal, so a copy holding M23 does build
+there. A side-by-side run of the five original and mutated trees in
+Verilator, with the models' options, gave equal outputs in every one of
+20,000 cycles of random words from zeroed registers; this is a simulation,
+not a proof, and the row's status rests on the eqy check under the
+language's rule.
 
 The wrapper ``dv/formal/ndp_parse_sum_eqy.sv`` holds one tree for each
 parameter set the design builds, all with two adder levels a stage:
