@@ -215,10 +215,12 @@ Verification gaps
 * ``test_traffic.LatencyTest`` assumes back-to-back egress beats and reads
   1,545 cycles where the port handshakes give 1,539, which
   ``test_targets.CachedLatencyTest`` measures.
-* The aging sweep's MSHR allocation has no mutant row. Rows whose old text
-  appears on several nearby lines can drift onto the wrong line when rows are
-  moved, as M25 once did. ``run_mutants.py --check`` finds every row that is
-  not at its line, but ``make mutants`` does not run it.
+* The aging sweep's MSHR allocation has no mutant row. A row whose text
+  left its line is followed when the text stands on one other line, which
+  may do another job after a rewrite; ``make mutants`` fails a row only when
+  the text stands on several other lines or is gone. ``run_mutants.py
+  --check``, which fails on any row not at its line, is not part of
+  ``make mutants``.
 * ``ndp_tcp_rules`` keeps a local loop that may be a one-hot-to-index copy.
 * The top-level DRAM model answers writes within a few cycles. The large
   build's write-back buffer holds each of its 8 slots until the write

@@ -1568,27 +1568,64 @@ edge's sampled values from reset on that simulator.
 Mutants
 -------
 
-``dv/mutants/table.csv`` holds one-line faults drawn once with shuf by
+``dv/mutants/table.csv`` holds one-line faults drawn with shuf by
 ``dv/mutants/draw.py``. They are deliberate test bugs: the runner
 (``make mutants``) applies each to a copy of the RTL and runs the row's
 catching test on the small build, so the design itself never carries them.
-The first draw took 30 lines across the units, half in control logic. Seven
-of its fifteen control rows invert a reset condition, which every test
-kills, so a second draw added seven control rows (M30 to M36) from a pool
-without reset conditions. Rows M14, M20 and M34 left the table when their
-lines were rewritten, and M37 to M39 were drawn in their place, each in the
-unit and kind of the row it replaces. The draws are listed in ``draw.py``.
-M40 was chosen by hand for the dispatcher's ownership proof. M41 and M42
-were chosen by hand for the open marks of ndp_act: an open notice that
-leaves the mark clear, and an ends query of a marked entry answered as
-stored.
+``make ci`` runs every row of the table.
 
-The runner finds each row's line by its old text, nearest the line number
-of the draw, and fails the row when the text is gone.
-``run_mutants.py --check`` fails when any row's old text is not at its line
-and names the line where the text now stands, so the table can be brought
-up to date after an RTL change and before a run. ``make mutants`` does not
-run this check.
+How the table came to be:
+
+* Draws. The first draw took 30 lines across the units (M00 to M29), half in
+  control logic. Seven of its fifteen control rows invert a reset condition,
+  which every test kills, so a second draw added seven control rows (M30 to
+  M36) from a pool without reset conditions. A third draw took M37 to M39,
+  each in the unit and kind of one of the three rows below that had left
+  the table. The draws are listed in ``draw.py``.
+* Chosen rows. M40 was chosen for the dispatcher's ownership proof, M41 and
+  M42 for the open marks of ndp_act (an open notice that leaves the mark
+  clear, an ends query of a marked entry answered as stored).
+* Rows that left and came back. M20 and M34 left when the merge of the units
+  rewrote their lines, with no result (their old text was gone). M14 left
+  when the segment-end update was rewritten to load the end from N; it had
+  been killed by ``test_rst.ResetAfterRetransAndRefillTest``. The logic of
+  all three is still in the design, so each is back under its own id with
+  its own fault on the line that now does the job, and M37 to M39 stay
+  beside them. M14 turned the first ``||`` of "the entry is fresh or the end
+  not valid" into ``&&``; that condition is now the complement of
+  ``own_valid`` in ndp_act_segend, and the row turns its ``&&`` into ``||``.
+  M20 turned the ``&&`` before the engines' idle term of the pause
+  acknowledge into ``||``; the engines now halt at a byte boundary behind a
+  registered pause, and the row makes the same swap before their halted
+  term. M34 inverted the grant bit in the loop that turned the one-hot
+  grant into a slot index; the index now comes from ``onehot_index``, and
+  the row inverts its argument. Each is killed by its row's test: M14 by
+  the scoreboard (the RST to the receiver never leaves), M20 by the scan
+  checker's ``a_paused_req`` and M34 by the dispatcher checker's
+  ``a_rd_pick_slot``.
+* Rows whose text was rewritten to follow a moved line, with the same
+  fault: M07 (the spacing of the realigned reset block of the loader), M14
+  before it left (its text grew to the whole condition when the line did),
+  and M18 (the peer's N select moved from an S2 assignment into the S1
+  register of ndp_tcp). M12 and M32 followed their lines into other files
+  (ndp_disp_pick and ndp_flow_park), and M28 its loop into the write of the
+  staged class map. No other row's text was changed.
+* Catching tests that changed. M25 once drifted onto an identical line of
+  the aging sweep and survived there as a listed survivor; it is back on
+  the allocation of a new miss and killed. M28 was waived as equivalent,
+  the waiver was withdrawn when its extra loop turn was seen to write X
+  bits, and it is now killed on the four-state simulator (below). M31 and
+  M23 are proved equivalent by eqy (above); M23 had been waived. M40 is
+  killed by the owner proof at its present depth. M37 is waived.
+
+The runner finds each row's line by its old text. It uses the row's line
+when the text stands there, follows the text when it stands on one other
+line, and fails the row as ``LINE AMBIGUOUS`` when it stands on several other
+lines, where the nearest may do another job (as it did for M25), and as
+``LINE GONE`` when it is nowhere in the file. ``run_mutants.py --check``
+fails when any row's old text is not at its line and names the line where
+the text now stands, so the table can be brought up to date after an RTL
+change and before a run.
 
 A row is killed only when its test fails, which includes the testbench's
 cycle watchdog. A row whose test column is ``formal:PROOF`` runs
@@ -1601,8 +1638,15 @@ of the small build with every bound checker on the four-state simulator of
 pass on an unmutated copy, and the row is killed when the test or an
 assertion then fails on the mutated copy. A build error, a wall-clock
 time-out, a proof error or an undecided proof, or a run with no result is
-reported as such and fails the target. Every unit listed in
-``dv/mutants/ci_units.txt`` has its rows run by ``make ci``.
+reported as such and fails the target.
+
+Each catching test of a ``unit:`` or ``top:`` row first runs on the
+unmutated copy in a lane, and a row counts a kill only where its test passes
+there; the rows of a test that fails there end with no result. The outcome
+of a run is read from the runner's counts of passed and failed tests, not
+from its exit status, which a listed known failure leaves at zero. Every run
+ends with a line that counts the table's rows, those run or waived, and each
+outcome.
 
 At most two rows may be waived, each with its reason in the test column. A
 row that survives every test tried may instead be listed with its reason in
