@@ -1,4 +1,5 @@
 import argparse
+import collections
 import concurrent.futures
 import csv
 import os
@@ -54,13 +55,14 @@ def ci_units():
 def model_of(test):
     """The model a test column runs on: None for the top level, else the unit name."""
     scope, _, rest = test.partition(":")
-    if scope in ("eqy", "formal", "sim-check"):
+    if scope in ("eqy", "formal", "prove", "sim-check"):
         return None
     if scope == "unit":
         return rest.partition(":")[0]
     if scope == "top":
         return None
-    raise ValueError(f"test column '{test}' is none of unit:, top:, eqy:, formal: and sim-check:")
+    raise ValueError(f"test column '{test}' is none of unit:, top:, eqy:, formal:, prove: and "
+                     f"sim-check:")
 
 
 def model_folder(unit):
@@ -222,6 +224,41 @@ def prove_equivalent(row, timeout):
     return "NOT PROVED", f"the equivalence check did not pass, see {work.name}/eqy.log", cpu
 
 
+def proof_run(row, mutated=True):
+    """Runs dv/formal/PROOF.sby on a copy; returns an outcome, or the status and its details.
+
+    The copy carries the row's fault unless mutated is false. The outcome is
+    set only when the proof could not run or ran past its limit. The status
+    is the word of the last DONE line, and it stands only when sby also ended
+    with the return code that belongs to it.
+    """
+    proof = row["test"].partition(":")[2]
+    work = WORK / (row["id"] if mutated else f"{row['id']}-design")
+    if work.exists():
+        shutil.rmtree(work)
+    shutil.copytree(ROOT / "rtl", work / "rtl")
+    shutil.copytree(ROOT / "dv" / "formal", work / "dv" / "formal",
+                    ignore=shutil.ignore_patterns("__pycache__"))
+    if not (work / "dv" / "formal" / f"{proof}.sby").exists():
+        return ("NO RESULT", f"no proof dv/formal/{proof}.sby", 0.0), None
+    if mutated:
+        problem = apply(row, work)
+        if problem:
+            return ("LINE GONE", problem, 0.0), None
+    begin = time.monotonic()
+    command = ["sby", "-f", "-d", str(work / "sby"), f"{proof}.sby"]
+    code, output, cpu = measured(command, work / "dv" / "formal", FORMAL_LIMIT, work / "sby.log")
+    spent = f"{time.monotonic() - begin:.0f} s"
+    if code is None:
+        detail = f"the proof ran past {FORMAL_LIMIT} s, see {work.name}/sby.log"
+        return ("TIME-OUT", detail, cpu), None
+    ended = [line for line in output.splitlines() if "DONE (" in line]
+    status = ended[-1].split("DONE (")[1].split(",")[0].rstrip(")") if ended else "no status"
+    if (status, code) not in (("PASS", 0), ("FAIL", 2)):
+        status = f"{status} (return code {code})" if status in ("PASS", "FAIL") else status
+    return None, (proof, status, spent, cpu, work)
+
+
 def prove_fails(row):
     """formal:PROOF kills the mutant when dv/formal/PROOF.sby ends with FAIL on the mutated copy.
 
@@ -229,31 +266,84 @@ def prove_fails(row):
     pass, so a FAIL here comes from the fault. An error, an undecided proof or
     a time-out is no kill.
     """
-    proof = row["test"].partition(":")[2]
-    work = WORK / row["id"]
-    if work.exists():
-        shutil.rmtree(work)
-    shutil.copytree(ROOT / "rtl", work / "rtl")
-    shutil.copytree(ROOT / "dv" / "formal", work / "dv" / "formal",
-                    ignore=shutil.ignore_patterns("__pycache__"))
-    if not (work / "dv" / "formal" / f"{proof}.sby").exists():
-        return "NO RESULT", f"no proof dv/formal/{proof}.sby", 0.0
-    problem = apply(row, work)
-    if problem:
-        return "LINE GONE", problem, 0.0
-    begin = time.monotonic()
-    command = ["sby", "-f", "-d", str(work / "sby"), f"{proof}.sby"]
-    code, output, cpu = measured(command, work / "dv" / "formal", FORMAL_LIMIT, work / "sby.log")
-    spent = f"{time.monotonic() - begin:.0f} s"
-    if code is None:
-        return "TIME-OUT", f"the proof ran past {FORMAL_LIMIT} s, see {work.name}/sby.log", cpu
-    ended = [line for line in output.splitlines() if "DONE (" in line]
-    status = ended[-1].split("DONE (")[1].split(",")[0].rstrip(")") if ended else "no status"
-    if code == 2 and status == "FAIL":
+    outcome, result = proof_run(row)
+    if outcome:
+        return outcome
+    proof, status, spent, cpu, work = result
+    if status == "FAIL":
         return "killed", f"by {proof}, which fails on the copy ({spent})", cpu
     if status == "PASS":
         return "SURVIVED", f"{proof} passes on the copy ({spent})", cpu
     return "NO RESULT", f"{proof} ended with {status}, see {work.name}/sby.log", cpu
+
+
+def netlist_blocks(path):
+    """The statements of an RTLIL file, each with its attributes, as a multiset.
+
+    Yosys may write the same netlist in another order, so two netlists are
+    compared as multisets of their statements.
+    """
+    blocks = collections.Counter()
+    pending, block = [], None
+    for line in path.read_text().splitlines():
+        text = line.strip()
+        if not text or text.startswith(("#", "autoidx ")):
+            continue
+        if block is not None:
+            block.append(text)
+            if line.startswith("  end"):
+                blocks["\n".join(block)] += 1
+                block = None
+            continue
+        if text.startswith("attribute "):
+            pending.append(text)
+            continue
+        if line.startswith("  ") and text.startswith(("cell ", "process ")):
+            block, pending = pending + [text], []
+            continue
+        blocks["\n".join(pending + [text])] += 1
+        pending = []
+    return blocks
+
+
+def prove_passes(row):
+    """prove:PROOF proves the mutant equivalent through a model that the fault cannot reach.
+
+    The proof shows the copy equal to a model built from the copy with the
+    faulted logic cut out, and writes that model's netlist to model.il in the
+    src folder of its sby run. The same proof then runs on an unmutated copy. The fault
+    is equivalent when both proofs end with PASS and both models are the same
+    netlist, because both designs then equal one model. A FAIL, an error, an
+    undecided proof, a time-out, a missing model or two different models is
+    no pass.
+    """
+    outcome, result = proof_run(row)
+    if outcome:
+        return outcome
+    proof, status, spent, cpu, work = result
+    if status == "FAIL":
+        return "NOT PROVED", f"{proof} fails on the copy ({spent}), see {work.name}/sby.log", cpu
+    if status != "PASS":
+        return "NO RESULT", f"{proof} ended with {status}, see {work.name}/sby.log", cpu
+
+    outcome, result = proof_run(row, mutated=False)
+    if outcome:
+        return outcome[0], f"on the unmutated copy, {outcome[1]}", cpu + outcome[2]
+    _, status, design_spent, design_cpu, design_work = result
+    cpu += design_cpu
+    if status != "PASS":
+        return ("NO RESULT", f"{proof} ended with {status} on the unmutated copy, see "
+                f"{design_work.name}/sby.log", cpu)
+
+    models = [folder / "sby" / "src" / "model.il" for folder in (work, design_work)]
+    missing = [str(model.relative_to(WORK)) for model in models if not model.exists()]
+    if missing:
+        return "NO RESULT", f"{proof} wrote no model ({', '.join(missing)})", cpu
+    if netlist_blocks(models[0]) != netlist_blocks(models[1]):
+        return ("NOT PROVED", f"{proof} passes, but the fault reaches its model ({spent} and "
+                f"{design_spent})", cpu)
+    return ("proved", f"equivalent by {proof}, which passes on the copy and on the design with "
+            f"one model ({spent} and {design_spent})", cpu)
 
 
 def four_state_run(folder, selection, timeout):
@@ -433,12 +523,15 @@ def main():
         outcomes.append((row["id"], outcome in ("killed", "proved")))
 
     # EQUIVALENCE AND FORMAL ROWS
-    # eqy:SCRIPT counts when the check passes, formal:PROOF when the proof fails.
-    proofs = [row for row in chosen if row["test"].startswith(("eqy:", "formal:"))]
+    # eqy:SCRIPT and prove:PROOF count when the check passes, formal:PROOF
+    # when the proof fails.
+    proofs = [row for row in chosen if row["test"].startswith(("eqy:", "formal:", "prove:"))]
     chosen = [row for row in chosen if row not in proofs]
     for row in proofs:
         if row["test"].startswith("eqy:"):
             report(row, *prove_equivalent(row, args.timeout))
+        elif row["test"].startswith("prove:"):
+            report(row, *prove_passes(row))
         else:
             report(row, *prove_fails(row))
 
