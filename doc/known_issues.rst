@@ -169,11 +169,18 @@ Verification gaps
   its command, offer no held segments and model the engines.
 * The equivalence of mutant M31 holds only while the frame report and the
   metadata write are read in cycles with their strobe, which ndp_parse and
-  the metadata RAM do today. Mutants M23 and M37 are the two waivers. M23's
-  extra loop turn drives an index that the array does not have. M37 holds
-  only while at most three frames between the pick and the commit of
-  ndp_act hold header jobs, fewer than the four that ndp_act_hdr takes, so a
-  change of that pipeline or of ``HDR_DEPTH`` must recheck it.
+  the metadata RAM do today. Mutant M23 is the one waiver. Its extra loop
+  turn drives an index that the array does not have.
+* The equivalence of mutant M37 is proved on the small build, from reset
+  with both copies powered up with zero contents, and with the segment end
+  RAM cut to one free word that both copies read. It holds because at most
+  three frames between the pick and the commit of ndp_act hold header jobs
+  against the four that ndp_act_hdr takes. With ``HDR_DEPTH`` at 2 the
+  proof fails. For the same reason the header term of ``pick_go`` is high
+  whenever it is read, so a fault that drops it is equivalent too (a copy
+  without it passed this proof). The harness and the script name internal
+  signals of ndp_act and ndp_act_hdr, so a change of them must be copied
+  into them.
 * Mutant M28 is killed only on the four-state simulator, by the scan
   checker's ``a_cmap_known`` in ``test_flow.HandshakeAlertCloseTest``. Its
   extra loop turn writes lane 0 of a class-map word from bits past the end

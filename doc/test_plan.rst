@@ -1334,10 +1334,11 @@ Formal proofs
 jobserver, each under a wall-time limit of 600 s, and passes only when every
 proof ends with PASS. A failed, undecided or timed-out proof fails the
 target. It prints one line a proof with its result, its kind and depth, and
-its wall time. The proofs run on the reduced parameters listed in the
-specification (Builds, Parameters of the formal proofs). Each property is
-also written as concurrent SVA in the unit's bound checker, which every
-top-level test runs.
+its wall time. The proofs of the table below run on the reduced parameters
+listed in the specification (Builds, Parameters of the formal proofs). Each
+of their properties is also written as concurrent SVA in the unit's bound
+checker, which every top-level test runs. ``formal_act_pick.sby`` is the
+equivalence proof of mutant M37 and is described under Mutants.
 
 .. list-table::
    :header-rows: 1
@@ -1560,6 +1561,12 @@ cycle watchdog. A row whose test column is ``formal:PROOF`` runs
 ``dv/formal/PROOF.sby`` on the mutated copy under ``FORMAL_LIMIT`` and is
 killed only when the proof ends with FAIL. A row whose test column is
 ``eqy:SCRIPT`` passes only when eqy proves the copy equal to the design. A
+row whose test column is ``prove:PROOF`` runs ``dv/formal/PROOF.sby`` on the
+mutated copy and on an unmutated copy, and passes only when both runs end
+with PASS and both write the same model netlist (``model.il`` in the sby
+source folder). Such a proof compares its copy with a model built from that
+copy with the faulted logic cut out, so the same model shows that the fault
+cannot reach it, and both copies equal it. A
 row whose test column is ``sim-check:MODULE.TEST`` runs that top-level test
 of the small build with every bound checker on the four-state simulator of
 ``tools/``, through the script of ``make sim-check``. The test must first
@@ -1574,7 +1581,7 @@ row that survives every test tried may instead be listed with its reason in
 ``dv/mutants/known_survivors.txt`` and in the known issues, and it then
 takes one of the same two waivers. The target fails before any run when the
 waived and listed rows together are more than two, and every run ends with
-the waivers taken. Today M23 and M37 are waived and no row is listed.
+the waivers taken. Today M23 is waived and no row is listed.
 
 M28 turns the loop that stages the class map once too often, and the extra
 turn writes lane 0 of the addressed word from bits past the end of the
@@ -1585,8 +1592,60 @@ runs ``test_flow.HandshakeAlertCloseTest`` on the four-state simulator, where
 ``a_cmap_known`` of the scan checker fails for each of the four class-map
 words at the image load, while the test itself passes. The assertion
 requires every lane of a written class-map word to hold a known class. The
-same run on copies holding M23 and M37 passed, as the reasons of their
-waivers predict.
+same run on copies holding M23 and M37 passed, as M23's waiver and M37's
+equivalence predict.
+
+M37 makes the pick stage of ndp_act set ``pick_hdr_sent`` whenever the pick
+holds a frame, and also when ``pick_hdr`` and ``hdr_job_ready`` are both
+high, instead of only when the header job is taken. It is proved equivalent
+by ``dv/formal/formal_act_pick.sby`` (unbounded, k-induction at depth 6),
+which ``make formal`` runs on the design and the row runs on the copy. The
+proof uses the small build's own parameters. The script flattens ndp_act
+with its harness ``ndp_act_pick_formal.sv`` and copies the netlist into a
+model, in which the logic of ``pick_hdr_sent`` is removed and the flag is
+driven by a harness register. That register is set when ndp_act_hdr takes
+the pick's header job and cleared when a new frame is picked. Every signal
+with one name in both copies is compared, more than 46,000 bits, and the
+model's logic reads the design's value at each compared point.
+``equiv_assert.py`` folds the comparisons into one assertion. Two harness
+assertions carry the induction:
+
+* the outstanding count of ndp_act_hdr equals the frames that hold header
+  jobs (a picked frame whose job was taken, and a look or commit frame
+  that needs a header), and
+* ``hdr_job_ready`` is high whenever the picked frame needs a header and
+  its job is not yet taken.
+
+Reset is asserted in the first cycle and free after it. Both copies power
+up with the same contents, taken as zero. The segment end RAM is cut, so
+both copies read one free word, and its inputs stay among the compared
+points. The proof takes about 17 s on one core, and the row, which runs it
+twice, about 40 s.
+
+A cover run from reset reached three outstanding header jobs in cycle 5 and
+a picked frame waiting for its job with two outstanding in cycle 4, so the
+pipeline does reach one job short of the four that ndp_act_hdr takes. We
+ran the proof on copies with these faults:
+
+.. list-table::
+   :header-rows: 1
+
+   * - copy
+     - result
+   * - ``HDR_DEPTH`` of 2, with or without M37
+     - fails in cycle 4, ``hdr_job_ready`` low for a frame that needs its
+       job
+   * - M37 and ``HDR_DEPTH`` of 2, harness assertions removed
+     - fails in cycle 5 on the compared points: the third frame sets its
+       sent flag although ndp_act_hdr did not take its job, and moves on
+       without a header read
+   * - sent flag never set, with and without the harness assertions
+     - fails in cycle 5 (the outstanding count, and the compared points)
+   * - every commit takes a header record, not only commits that need one
+     - fails in cycle 5 on the outstanding count
+   * - hold check removed from ``pick_go``, with or without M37
+     - passes, because ``hdr_job_ready`` is never low and the check never
+       holds a frame
 
 The mutants run in lanes, one for each worker (two cores). A lane holds one
 copy of the sources and, for each model, a build folder and a saved copy of
