@@ -19,7 +19,7 @@ all: ci
 # Lint, elab and coverage print when they end (-O), test and mutants as they
 # go with their lines marked, -k lets every target finish, and the summary
 # gives each one's status and wall time, then the test, coverage and mutant
-# counts (lint and elab count one each).
+# counts (lint and elab count one each) and the mutant table's outcomes.
 ci:
 	@rm -rf $(BUILD_DIR)/ci
 	@mkdir -p $(BUILD_DIR)/ci
@@ -37,6 +37,7 @@ ci:
 	  elif grep -q ': ok' $(BUILD_DIR)/ci/$$target 2>/dev/null; then passed=$$(( passed + 1 )); \
 	  else failed=$$(( failed + 1 )); fi; \
 	done; \
+	grep -h '^table: ' $(BUILD_DIR)/ci/mutants.log 2>/dev/null | sed 's/^/mutant /'; \
 	echo "ci: $$(( $$(date +%s) - start )) s"; \
 	if [ $$status -ne 0 ] && [ $$failed -eq 0 ]; then failed=1; fi; \
 	echo "$$passed passed, $$failed failed"; \
