@@ -222,6 +222,12 @@ Verification gaps
 * ``test_traffic.LatencyTest`` assumes back-to-back egress beats and reads
   1,545 cycles where the port handshakes give 1,539, which
   ``test_targets.CachedLatencyTest`` measures.
+* On two cores the test target took 2,606 s of processor time for its 503
+  tests on e452a88, against 1,530 s on a2d0090, with the other cores idle
+  in the later run. The checkers' start-up guard is not the cause:
+  ``test_traffic.RandomMixedTest`` (small) built and ran in the same time on
+  both sides of it. The cause was not traced; ``.ci/run`` still took 48
+  minutes, within the 75 allowed.
 * The aging sweep's MSHR allocation has no mutant row. A row whose text
   left its line is followed when the text stands on one other line, which
   may do another job after a rewrite; ``make mutants`` fails a row only when

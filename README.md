@@ -92,9 +92,9 @@ the host only after its verdict. Alerts leave on a 128-bit stream.
 | dispatch with 32 backlogged flows at the full ingress rate (large build) | every engine busy 96.8% to 99.4% of the cycles with a direction ready, up to 208 packets queued in the dispatcher | `make test` (`test_load.LoadSpreadTest`) |
 | in-order cached 1,460-byte segment, last beat in to first beat out | 1,539 cycles at the port handshakes (target: payload + 96 = 1,556) | `make test` (`test_targets.CachedLatencyTest`) |
 | table swap of 4,096 states under line-rate traffic, cycles of the pause request | 4,105 with cached IMIX and 4,108 with 30% random-tuple SYNs (large build), no drop and no ingress stall (target: 4,300) | `make test` (`test_swap.SwapPauseCachedTest`, `SwapPauseRandomSynTest`) |
-| line and branch coverage of the design RTL, both builds merged, CI's test set | 99.3% of lines, 98.4% of branches, every unit over 90%, every cover property hit, no exclusion | `make coverage` on commit a2d0090 |
-| formal proofs at small sizes | eight proofs pass: packet-buffer cells (4) and the miss bound unbounded by k-induction, the dispatcher's one engine a direction bounded at depth 39 on 2 cells (a second service period) and its arrival order at depth 23 on 4 cells, each with a cover run of what its depth reaches, the out-of-order release order and the cache pins bounded at depth 7; their SVA passes on the simulator of `tools/` in one top-level test | `make formal` |
-| one-line faults of the mutant table | 37 of 40 rows killed by their test (M40 by the owner proof failing on its copy, M28 by a bound-checker assertion on the four-state simulator), M31 proved equivalent, M23 and M37 waived, the two waivers allowed; 12.9 CPU minutes at two jobs, of which 2.2 for the unmutated models | `make mutants` on commit a2d0090 |
+| line and branch coverage of the design RTL, both builds merged, CI's test set | 99.3% of lines, 98.4% of branches, every unit over 90%, every cover property hit, no exclusion | `make coverage` on commit e452a88 |
+| formal proofs at small sizes | nine proofs pass: packet-buffer cells (4) and the miss bound unbounded by k-induction, the dispatcher's one engine a direction bounded at depth 39 on 2 cells (a second service period) and its arrival order at depth 23 on 4 cells, each with a cover run of what its depth reaches, the out-of-order release order and the cache pins bounded at depth 7, and ndp_act's header jobs (never refused to a frame that needs one, small build) unbounded by k-induction; the SVA of the first eight passes on the simulator of `tools/` in one top-level test | `make formal` |
+| one-line faults of the mutant table | all 43 rows killed or proved, none waived: 40 killed by their test (M40 by the owner proof failing on its copy, M28 by a bound-checker assertion on the four-state simulator), M31 and M23 proved equivalent by eqy, M37 by an unbounded proof against a model of ndp_act; 27.1 CPU minutes at two jobs, of which 7.3 for the unmutated models and the unmutated runs of the catching tests | `make mutants` on commit e452a88 |
 | layout of ndp_tcp (large build), slow and fast corners | setup +482.4 / +681.1 ps, hold +35.8 / +3.3 ps, 49,473 cells, every net routed, no DRC fault, routed netlist proved equal to the RTL | `make pnr` on commit 30f6572 |
 | layout of ndp_parse (large build), slow and fast corners | setup +172.5 / +478.8 ps, hold +44.7 / +6.1 ps, 221,801 cells, every net routed, no DRC fault, routed netlist proved equal to the RTL | `make pnr` on commit b562a3a |
 | layout of ndp_scan (small build), slow and fast corners | not closed: every net routed with no DRC fault and the routed netlist proved equal, but setup -67.0 / +48.1 ps (-8.3 ps on a register path, the rest on port paths) and hold -530.8 / -612.4 ps (-64.0 ps on a register path at the fast corner); the DFA loop meets setup by 6.8 ps | `make pnr` on commit bf9d4e2 |
@@ -141,21 +141,24 @@ target failed.
 
 | target | what it runs | wall time, 2 cores |
 |---|---|---|
-| `lint` | Verilator -Wall and slang on both builds | 12 s |
-| `test` | `python3 dv/run.py --all --skip-regress --coverage`: the unit and top-level cocotb tests on Verilator, both builds, with line and cover-point counters, except the tests of `make regress` | 1,526 s (1,530 s of processor time in 503 tests, 494 s in the model builds and the runner) |
-| `elab` | synthesis lint of both builds: no latch, loop, undriven or multiply driven net | 1 s |
-| `coverage` | merges the counters of the test run and checks 90% of lines and branches per unit and every cover property (`dv/coverage/`) | 11 s |
-| `formal` | every proof of `dv/formal` with SymbiYosys, and the same properties as SVA in one top-level test on the simulator of `tools/` | 189 s |
-| `mutants` | every row of `dv/mutants/table.csv`, each on a copy of the RTL against its catching test | 791 s (776 s of processor time) |
-| `ci` | all six at once | 1,537 s (25.6 min) |
-| `.ci/run` | the packages, then `make ci` | 1,539 s |
+| `lint` | Verilator -Wall and slang on both builds | 19 s |
+| `test` | `python3 dv/run.py --all --skip-regress --coverage`: the unit and top-level cocotb tests on Verilator, both builds, with line and cover-point counters, except the tests of `make regress` | 2,866 s (2,606 s of processor time in 503 tests, 989 s in the model builds and the runner) |
+| `elab` | synthesis lint of both builds: no latch, loop, undriven or multiply driven net | 2 s |
+| `coverage` | merges the counters of the test run and checks 90% of lines and branches per unit and every cover property (`dv/coverage/`) | 16 s |
+| `formal` | every proof of `dv/formal` with SymbiYosys, and the same properties as SVA in one top-level test on the simulator of `tools/` | 397 s |
+| `mutants` | every row of `dv/mutants/table.csv`, each on a copy of the RTL against its catching test (which must first pass on an unmutated copy), or through its proof; ends with the table's outcome counts | 1,664 s (1,628 s of processor time) |
+| `ci` | all six at once | 2,882 s (48.0 min) |
+| `.ci/run` | the packages, then `make ci` | 2,887 s |
 
-These figures are one run of `.ci/run` on a clean clone of commit a2d0090
+These figures are one run of `.ci/run` on a clean clone of commit e452a88
 with an empty HOME, pinned to two cores of this 8-core machine with
-`taskset -c 6,7`, while a layout ran in the router on the other six cores.
-The packages were already installed, so `.ci/run` spent seconds on them. Its
-summary counted 578 passed checks (tests, proofs, mutant rows and coverage
-checks) and two failures, the listed known failure in each build.
+`taskset -c 6,7`, with the other six cores idle. The packages were already
+installed, so `.ci/run` spent seconds on them. Its summary counted 584
+passed checks (tests, proofs, mutant rows and coverage checks) and two
+failures, the listed known failure in each build, and printed the mutant
+table's line: 43 rows, 40 killed, 3 proved, 0 waived. The test target used
+1.7 times the processor time of the run on a2d0090 (1,530 s), for the same
+503 tests; the cause is not known (see `doc/known_issues.rst`).
 
 `make regress` runs outside CI. It runs the tests listed with their reasons
 in `dv/tests/regress_only.txt`, each on its build, on models without
