@@ -114,13 +114,14 @@ module ndp_act
   item_t                          tcp_item;
   item_t                          disp_item;
 
-  logic       [      SOURCES-1:0] source_req;
+  logic       [      SOURCES-1:0] source_valid;
+  logic       [      SOURCES-1:0] source_req;  // waiting since the last cycle
   logic       [      SOURCES-1:0] source_grant;
   item_t                          source_item;
   logic                           source_take;
 
   logic                           pick_valid;
-  logic                           pick_ready;
+  logic                           pick_open;
   item_t                          pick;
   logic                           pick_hdr;
   logic                           pick_hdr_sent;
@@ -284,10 +285,22 @@ module ndp_act
   assign disp_item               = cmd_item(disp_in);
 
   // SOURCE ARBITRATION
-  assign source_req[SRC_VERDICT] = verdict.valid;
-  assign source_req[SRC_TCP]     = tcp_cmd.valid;
-  assign source_req[SRC_PARSE]   = parse_cmd.valid;
-  assign source_req[SRC_DISP]    = disp_cmd.valid;
+  // Only a source that has waited a cycle is granted, as it holds its item
+  // until taken, and only into an empty pick stage. No ready then depends on
+  // an input through gates, and the unit takes an item every other cycle.
+  assign source_valid[SRC_VERDICT] = verdict.valid;
+  assign source_valid[SRC_TCP]     = tcp_cmd.valid;
+  assign source_valid[SRC_PARSE]   = parse_cmd.valid;
+  assign source_valid[SRC_DISP]    = disp_cmd.valid;
+  assign pick_open                 = !pick_valid;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      source_req <= '0;
+    end else begin
+      source_req <= source_valid & ~(source_take ? source_grant : '0);
+    end
+  end
 
   ndp_rr_arb #(
       .N(SOURCES)
@@ -295,15 +308,15 @@ module ndp_act
       .clk    (clk),
       .rst_n  (rst_n),
       .req    (source_req),
-      .advance(pick_ready),
+      .advance(pick_open),
       .grant  (source_grant)
   );
 
-  assign verdict.ready   = pick_ready && source_grant[SRC_VERDICT];
-  assign tcp_cmd.ready   = pick_ready && source_grant[SRC_TCP];
-  assign parse_cmd.ready = pick_ready && source_grant[SRC_PARSE];
-  assign disp_cmd.ready  = pick_ready && source_grant[SRC_DISP];
-  assign source_take     = pick_ready && (|source_req);
+  assign verdict.ready   = pick_open && source_grant[SRC_VERDICT];
+  assign tcp_cmd.ready   = pick_open && source_grant[SRC_TCP];
+  assign parse_cmd.ready = pick_open && source_grant[SRC_PARSE];
+  assign disp_cmd.ready  = pick_open && source_grant[SRC_DISP];
+  assign source_take     = pick_open && (|source_req);
 
   always_comb begin
     case (1'b1)
@@ -320,7 +333,6 @@ module ndp_act
   assign pick_hdr   = pick.from_verdict &&
                       ((pick.n_match != '0) || pick.reset_rule || pick.rst_honoured);
   assign pick_go    = pick_valid && look_ready && (!pick_hdr || pick_hdr_sent || hdr_job_ready);
-  assign pick_ready = !pick_valid || pick_go;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin

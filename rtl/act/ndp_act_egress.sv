@@ -144,13 +144,15 @@ module ndp_act_egress
 
   // READ REQUESTS
   // The link of a cell comes back with its beat 0, which is tagged when the
-  // frame goes on past the cell. Only one such link is awaited at a time.
+  // frame goes on past the cell. Only one such link is awaited at a time. A
+  // link that arrives after the cell's last request is registered before use,
+  // so that no response input reaches the request outputs through gates.
   assign link_rsp = rd.rsp_valid && rd.rsp_tag;
   assign issue_last = (cur_left == ONE_BEAT);
   assign cell_end = (cur_beat == 2'd3) && !issue_last;
 
-  assign rd.req_valid = cur_valid && (cell_known || link_rsp) && (meta_count != META_FULL);
-  assign rd.req_cell = cell_known ? cur_cell : rd.rsp_next;
+  assign rd.req_valid = cur_valid && cell_known && (meta_count != META_FULL);
+  assign rd.req_cell = cur_cell;
   assign rd.req_beat = cur_beat;
   assign rd.req_tag = (cur_beat == 2'd0) && (cur_left > CELL_BEATS);
   assign issue = rd.req_valid && rd.req_ready;

@@ -173,8 +173,11 @@ module ndp_pbuf_chk
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
     done |-> done_cells == frame_size);
 
+  // READY IN RESET
+  // The readies close at the first edge of reset, as the valids of every unit
+  // do, so the rule holds from the second cycle of reset on.
   a_ready_in_reset :
-  assert property (@(posedge clk) !rst_n |-> !wr_ready && !free_ready);
+  assert property (@(posedge clk) !rst_n ##1 !rst_n |-> !wr_ready && !free_ready);
 
   a_free_hold :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)

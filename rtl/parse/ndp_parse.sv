@@ -63,8 +63,8 @@ module ndp_parse
   assign rx_beat.last = rx.tlast;
   assign rx_beat.user = rx.tuser;
 
-  // No port offers a transfer while reset is asserted, including the cycles
-  // before the first clock edge of reset.
+  // The ingress port takes nothing while reset is asserted, even before its
+  // first clock edge. The valids to other units clear at that edge.
   assign rx.tready = rst_n && rx_open && !spare_valid;
   assign rx_take = rx.tvalid && rx.tready;
   assign rx_in_frame_next = rx_take ? !rx.tlast : rx_in_frame;
@@ -122,7 +122,7 @@ module ndp_parse
   assign buf_last = head.last || cut_beat;
   assign credit_ok = credits_used < CREDIT_W'(RESULT_DEPTH);
 
-  assign pbuf_wr.valid = rst_n && head_valid && !discard && credit_ok;
+  assign pbuf_wr.valid = head_valid && !discard && credit_ok;
   assign pbuf_wr.data = head.data;
   assign pbuf_wr.last = buf_last;
   assign pbuf_wr.bytes = head_bytes;
@@ -556,8 +556,8 @@ module ndp_parse
   // ---------------------------------------------------------------------
   // RESULT FIFOS
   // ---------------------------------------------------------------------
-  assign desc.valid      = rst_n && desc_out_valid;
-  assign frame_cmd.valid = rst_n && cmd_out_valid;
+  assign desc.valid      = desc_out_valid;
+  assign frame_cmd.valid = cmd_out_valid;
 
   ndp_fifo #(
       .WIDTH($bits(desc_t)),

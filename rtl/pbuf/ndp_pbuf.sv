@@ -27,6 +27,8 @@ module ndp_pbuf
   localparam int META_W = CELL_W + FRAME_CELLS_W;
   localparam int JOB_W = $bits(job_t);
 
+  logic                                    ports_open;
+
   // CELL SUPPLY AND RETURN
   logic                                    cell_valid;
   logic [       CELL_W-1:0]                new_cell;
@@ -147,10 +149,22 @@ module ndp_pbuf
       .rdata(meta_rdata)
   );
 
+  // READY IN RESET
+  // Every ready of the unit is gated by this register rather than by rst_n, so
+  // that no path of gates runs from the reset input to an output. The ports
+  // close at the first edge of reset and open one cycle after it ends.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      ports_open <= 1'b0;
+    end else begin
+      ports_open <= 1'b1;
+    end
+  end
+
   // FREE PORT
   // A returned chain is spliced one cycle later, once its last cell and
   // cell count are read from the metadata.
-  assign free.ready = rst_n;
+  assign free.ready = ports_open;
   assign free_take  = free.valid && free.ready;
 
   always_ff @(posedge clk) begin
@@ -183,7 +197,7 @@ module ndp_pbuf
   // Ready comes from the registered count so that no grant path reaches the
   // requesters. A skid queue of four covers the bank conflicts.
   for (genvar port = 0; port < PORTS; port++) begin : g_req
-    assign req_ready[port] = rst_n && (req_count[port] != REQ_CNT_W'(REQ_DEPTH));
+    assign req_ready[port] = ports_open && (req_count[port] != REQ_CNT_W'(REQ_DEPTH));
 
     /* verilator lint_off PINCONNECTEMPTY */
     ndp_fifo #(
@@ -324,8 +338,8 @@ module ndp_pbuf
   // PACKET TABLE
   // Job and next link sit in separate arrays, so each write enable acts alone.
   // A read in the cycle of a write to the same handle returns the old value.
-  assign ptab.wr_ready       = rst_n;
-  assign ptab.rd_ready       = rst_n;
+  assign ptab.wr_ready       = ports_open;
+  assign ptab.rd_ready       = ports_open;
   assign ptab_rd_take        = ptab.rd_valid && ptab.rd_ready;
 
   ndp_ram_1r1w #(

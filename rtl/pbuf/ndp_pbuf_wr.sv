@@ -34,6 +34,7 @@ module ndp_pbuf_wr
   logic [FRAME_CELLS_W-1:0] cells;
   logic [        LEN_W-1:0] len;  // bytes of the beats taken so far
 
+  logic                     port_open;  // low from the first edge of reset
   logic                     need_cell;
   logic                     take;
   logic [       CELL_W-1:0] beat_cell;
@@ -44,7 +45,7 @@ module ndp_pbuf_wr
   // HANDSHAKE
   // Beat 0 of every cell needs a fresh cell, and only then can the port stall.
   assign need_cell    = (beat == 2'd0);
-  assign wr.ready     = rst_n && (!need_cell || cell_valid);
+  assign wr.ready     = port_open && (!need_cell || cell_valid);
   assign take         = wr.valid && wr.ready;
   assign cell_take    = take && need_cell;
 
@@ -52,6 +53,15 @@ module ndp_pbuf_wr
   assign frame_handle = first ? new_cell : handle;
   assign frame_cells  = first ? FRAME_CELLS_W'(1) : (need_cell ? cells + FRAME_CELLS_W'(1) : cells);
   assign frame_len    = first ? '0 : len;
+
+  // A register in place of rst_n keeps the reset input off the ready path.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      port_open <= 1'b0;
+    end else begin
+      port_open <= 1'b1;
+    end
+  end
 
   // FRAME STATE
   always_ff @(posedge clk) begin

@@ -33,6 +33,7 @@ module ndp_tcp
   logic s2_valid;
   logic s3_valid;
   logic s1_go;
+  logic s1_load;
   logic s2_go;
   logic s3_go;
   logic s2_load;
@@ -50,7 +51,12 @@ module ndp_tcp
   assign s2_go = s2_valid && s3_load;
   assign s2_load = !s2_valid || s3_load;
   assign s1_go = s1_valid && !hazard && s2_load;
-  assign lookup.ready = !s1_valid || s1_go;
+  assign s1_load = !s1_valid || s1_go;
+
+  // The lookup is taken only where S1 moves on whatever the output readies, so
+  // no path of gates joins those inputs to lookup.ready. Behind a full S2 and
+  // S3 this takes one lookup every other cycle.
+  assign lookup.ready = !s1_valid || (!hazard && (!s2_valid || !s3_valid));
 
   // S1 INPUT REGISTER
   lookup_t lk;
@@ -58,8 +64,8 @@ module ndp_tcp
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       s1_valid <= 1'b0;
-    end else if (lookup.ready) begin
-      s1_valid <= lookup.valid;
+    end else if (s1_load) begin
+      s1_valid <= lookup.valid && lookup.ready;
     end
   end
 
