@@ -164,8 +164,9 @@ synth:
 # after routing at both corners and its routed netlist checked against the RTL.
 # Two units run at once on four cores each. A subset is given as
 # make pnr UNITS="ndp_tcp ndp_pbuf". The scan unit and the packet buffer are
-# laid out from the small build (syn/README.rst gives the reason).
-UNITS              ?= ndp_tcp ndp_pbuf ndp_regs ndp_parse ndp_act ndp_flow ndp_disp ndp_scan
+# laid out from the small build (syn/README.rst gives the reason). The AXI
+# arbiter, the only logic of ndp_top outside the units, is laid out alone too.
+UNITS              ?= ndp_tcp ndp_pbuf ndp_regs ndp_parse ndp_act ndp_flow ndp_disp ndp_scan ndp_axi_arb
 PNR_BUILD          ?= large
 PNR_BUILD_ndp_scan ?= small
 PNR_BUILD_ndp_pbuf ?= small

@@ -32,6 +32,10 @@ UTILIZATION_ndp_pbuf = 30
 UTILIZATION_ndp_flow = 40
 UTILIZATION_ndp_scan = 50
 
+# The AXI arbiter has 3,705 pins for its 1,300 um2 of cells, and the pin
+# placer needs a die edge of about 89 um to seat them two tracks apart.
+UTILIZATION_ndp_axi_arb = 15
+
 export CORE_UTILIZATION = $(or $(UTILIZATION_$(UNIT)),40)
 export CORE_ASPECT_RATIO = 1
 export MACRO_PLACE_HALO = 2 2
@@ -54,9 +58,14 @@ export SETUP_SLACK_MARGIN = 0
 # cap of its own, in percent of the cells.
 HOLD_BUFFER_PERCENT_ndp_parse = 30
 
+# Most of the arbiter's registers face a port, and every port bit needs its
+# own hold buffers against the virtual clock's latency range.
+HOLD_BUFFER_PERCENT_ndp_axi_arb = 60
+
 # A few of its hold ends lose up to 33 ps from the global-route estimate to
 # extraction, so timing is repaired once more on the extracted routes.
 ROUTED_REPAIR_ndp_parse = 1
+ROUTED_REPAIR_ndp_axi_arb = 1
 
 ifneq ($(HOLD_BUFFER_PERCENT_$(UNIT)),)
 export HOLD_BUFFER_PERCENT   = $(HOLD_BUFFER_PERCENT_$(UNIT))

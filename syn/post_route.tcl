@@ -43,6 +43,9 @@ set named_paths {
   ndp_regs {
     {timestamp u_regs.timestamp* u_regs.timestamp*}
   }
+  ndp_axi_arb {
+    {read_skid u_axi_arb.r_skid_valid* {}}
+  }
 }
 
 set report [open $::env(REPORTS_DIR)/$report_name w]
