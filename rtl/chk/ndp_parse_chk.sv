@@ -46,8 +46,14 @@ module ndp_parse_chk
   );
 
   // RESET
+  // The ingress ready is low at every edge of reset. The valids to other units
+  // come from registers, which clear at the first edge.
   a_quiet_in_reset :
-  assert property (@(posedge clk) disable iff (1'b0) !rst_n |-> !rx_tready && !pbuf_valid && !desc_valid && !cmd_valid);
+  assert property (@(posedge clk) disable iff (1'b0) !rst_n |-> !rx_tready);
+
+  a_valids_quiet_in_reset :
+  assert property (@(posedge clk) disable iff (1'b0)
+    !rst_n ##1 !rst_n |-> !pbuf_valid && !desc_valid && !cmd_valid);
 
   default clocking cb @(posedge clk);
   endclocking
