@@ -220,8 +220,9 @@ Verification gaps
 * The packet buffer's high-water mark in the target tests comes from reading
   ``FREE_CELLS`` every 256 cycles, so a shorter peak can be missed.
 * ``test_traffic.LatencyTest`` assumes back-to-back egress beats and reads
-  1,545 cycles where the port handshakes give 1,539, which
-  ``test_targets.CachedLatencyTest`` measures.
+  1,551 cycles where the port handshakes give 1,540 (af30150), which
+  ``test_targets.CachedLatencyTest`` measures. The gap was 6 cycles until
+  the late link of an egress read began to wait a cycle in a register.
 * On two cores the test target took 2,606 s of processor time for its 503
   tests on e452a88, against 1,530 s on a2d0090, with the other cores idle
   in the later run. The checkers' start-up guard is not the cause:
@@ -272,22 +273,29 @@ Layout and equivalence
 ----------------------
 
 Layout was run unit by unit with ``make pnr``, on the RTL of the commit that
-``syn/README.rst`` names for each unit, the same RTL as the delivered one.
-The clock was never relaxed. Only ndp_tcp and ndp_parse meet every layout
-figure, so the block does not yet meet the layout targets of the
+``syn/README.rst`` names for each unit. The AXI arbiter, the only logic of
+``ndp_top`` outside the units, is laid out as a unit of its own. The clock
+was never relaxed. Only ndp_tcp, ndp_parse and ndp_axi_arb meet every
+layout figure, so the block does not yet meet the layout targets of the
 requirements. The best figure of each unit:
 
-* ndp_tcp (large build): passes. Setup and hold slack +482.4 and +35.8 ps
-  at the slow corner and +681.1 and +3.3 ps at the fast one, every net
-  routed, no DRC fault, and the routed netlist proved equal to the RTL.
-* ndp_parse (large build): passes. Setup and hold slack +172.5 and
-  +44.7 ps at the slow corner and +478.8 and +6.1 ps at the fast one, every
-  net routed, no DRC fault, and the routed netlist proved equal to the RTL.
-  Hold needed a second repair after global routing and a repair on the
-  extracted routes, both set for this unit alone. The option walk of the
-  Home Address option made the unit 221,801 cells in layout, about half as
-  many again as before it, mostly the frame windows that its eight stages
-  keep.
+* ndp_tcp (large build, af30150): passes. Setup and hold slack +496.6 and
+  +19.4 ps at the slow corner and +1,155.1 and +3.8 ps at the fast one,
+  every net routed, no DRC fault, and the routed netlist proved equal to
+  the RTL.
+* ndp_parse (large build, 751f4d6): passes. Setup and hold slack +228.5
+  and +52.2 ps at the slow corner and +502.2 and +5.0 ps at the fast one,
+  every net routed, no DRC fault, and the routed netlist proved equal to
+  the RTL. Hold needed a second repair after global routing and a repair on
+  the extracted routes, both set for this unit alone. The option walk of
+  the Home Address option made the unit about 220,000 cells in layout,
+  about half as many again as before it, mostly the frame windows that its
+  eight stages keep.
+* ndp_axi_arb (large build, af30150): passes. Setup and hold slack +562.3
+  and +30.7 ps at the slow corner and +724.7 and +8.2 ps at the fast one,
+  every net routed, no DRC fault, and the routed netlist proved equal to
+  the RTL. Its 3,705 pins set its die, and nearly every register faces a
+  port, so it takes the parse unit's two hold repairs at a cap of 60 %.
 * ndp_scan (small build, 4 engines): routed with no fault and proved equal,
   but setup misses by 8.3 ps on an engine's queue head (a register path)
   and by up to 67 ps on port paths, and hold misses by 64 ps at the fast
@@ -300,7 +308,10 @@ requirements. The best figure of each unit:
   ndp_pbuf and ndp_act and misses by 0.3 ps on a port-to-port path of
   ndp_regs, and hold misses by up to 142.7 ps at the fast corner (ndp_pbuf).
   Their routed netlists were proved equal to the RTL, but extraction
-  refuses the shorts, so they have no post-route timing.
+  refuses the shorts, so they have no post-route timing. These runs were on
+  the RTL before 32c124f, which took every path from port to port off
+  ndp_pbuf and ndp_act, and before the reset gate of ndp_regs' port path was
+  moved ahead of the reset tree. None of the three has been laid out since.
 * ndp_flow (large): misses. Its setup after detailed placement (-1,500 ps)
   and its shortest clock period after clock tree synthesis (2,676 ps) are
   back to those before the end table (-1,711 and 2,688 ps). Run to the end,
@@ -311,8 +322,7 @@ requirements. The best figure of each unit:
 * ndp_disp (large): its 17,783 pins (the interface of 20 engines) do not
   fit the top and bottom edges that the pin placer may use, so it was not
   placed.
-* The large build's scan unit and packet buffer were not laid out, and the
-  AXI arbiter in ndp_top was not laid out at all.
+* The large build's scan unit and packet buffer were not laid out.
 * Equivalence of the routed netlist was proved for every unit whose router
   wrote one. ndp_disp and ndp_flow have no routed netlist.
 * ``make elab`` still warns of reads that can pass an array's end, where

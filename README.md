@@ -90,23 +90,24 @@ the host only after its verdict. Alerts leave on a 128-bit stream.
 | minimum-size frames at 50 Gb/s (one every 5.4 cycles) | 0 ingress stall cycles over 1,600 frames (large build) | `make test` (`test_traffic.MinSizeLineRateTest`) |
 | every packet a cache miss at the line rate, 60-byte frames then IMIX, DRAM reads after 40 cycles | no ingress stall and every frame forwarded as a miss in both builds. Large: 4,096 60-byte frames in 22,020 cycles with up to 21 misses in flight (mean 17.8), 96 cycles a miss, then 1,024 IMIX frames with up to 10 (mean 3.9). Small: 2,304 60-byte frames with up to 4 in flight (mean 3.6), then 512 IMIX frames | `make test` (`test_misses.EveryPacketMissesTest`) |
 | dispatch with 32 backlogged flows at the full ingress rate (large build) | every engine busy 96.8% to 99.4% of the cycles with a direction ready, up to 208 packets queued in the dispatcher | `make test` (`test_load.LoadSpreadTest`) |
-| in-order cached 1,460-byte segment, last beat in to first beat out | 1,539 cycles at the port handshakes (target: payload + 96 = 1,556) | `make test` (`test_targets.CachedLatencyTest`) |
-| table swap of 4,096 states under line-rate traffic, cycles of the pause request | 4,105 with cached IMIX and 4,108 with 30% random-tuple SYNs (large build), no drop and no ingress stall (target: 4,300) | `make test` (`test_swap.SwapPauseCachedTest`, `SwapPauseRandomSynTest`) |
+| in-order cached 1,460-byte segment, last beat in to first beat out | 1,540 cycles at the port handshakes (target: payload + 96 = 1,556) | `make test` (`test_targets.CachedLatencyTest`) on commit af30150 |
+| table swap of 4,096 states under line-rate traffic, cycles of the pause request | 4,105 with cached IMIX and 4,109 with 30% random-tuple SYNs (large build), no drop and no ingress stall (target: 4,300) | `make test` (`test_swap.SwapPauseCachedTest`, `SwapPauseRandomSynTest`) on commit af30150 |
 | line and branch coverage of the design RTL, both builds merged, CI's test set | 99.3% of lines, 98.4% of branches, every unit over 90%, every cover property hit, no exclusion | `make coverage` on commit e452a88 |
 | formal proofs at small sizes | nine proofs pass: packet-buffer cells (4) and the miss bound unbounded by k-induction, the dispatcher's one engine a direction bounded at depth 39 on 2 cells (a second service period) and its arrival order at depth 23 on 4 cells, each with a cover run of what its depth reaches, the out-of-order release order and the cache pins bounded at depth 7, and ndp_act's header jobs (never refused to a frame that needs one, small build) unbounded by k-induction; the SVA of the first eight passes on the simulator of `tools/` in one top-level test | `make formal` |
 | one-line faults of the mutant table | all 43 rows killed or proved, none waived: 40 killed by their test (M40 by the owner proof failing on its copy, M28 by a bound-checker assertion on the four-state simulator), M31 and M23 proved equivalent by eqy, M37 by an unbounded proof against a model of ndp_act; 27.1 CPU minutes at two jobs, of which 7.3 for the unmutated models and the unmutated runs of the catching tests | `make mutants` on commit e452a88 |
-| layout of ndp_tcp (large build), slow and fast corners | setup +482.4 / +681.1 ps, hold +35.8 / +3.3 ps, 49,473 cells, every net routed, no DRC fault, routed netlist proved equal to the RTL | `make pnr` on commit 30f6572 |
-| layout of ndp_parse (large build), slow and fast corners | setup +172.5 / +478.8 ps, hold +44.7 / +6.1 ps, 221,801 cells, every net routed, no DRC fault, routed netlist proved equal to the RTL | `make pnr` on commit b562a3a |
+| layout of ndp_tcp (large build), slow and fast corners | setup +496.6 / +1,155.1 ps, hold +19.4 / +3.8 ps, 48,215 cells, every net routed, no DRC fault, routed netlist proved equal to the RTL | `make pnr` on commit af30150 |
+| layout of ndp_parse (large build), slow and fast corners | setup +228.5 / +502.2 ps, hold +52.2 / +5.0 ps, 219,801 cells, every net routed, no DRC fault, routed netlist proved equal to the RTL | `make pnr` on commit 751f4d6 |
+| layout of the AXI arbiter ndp_axi_arb, the only logic of `ndp_top` outside the units, slow and fast corners | setup +562.3 / +724.7 ps, hold +30.7 / +8.2 ps, 26,135 cells, every net routed, no DRC fault, routed netlist proved equal to the RTL | `make pnr` on commit af30150 |
 | layout of ndp_scan (small build), slow and fast corners | not closed: every net routed with no DRC fault and the routed netlist proved equal, but setup -67.0 / +48.1 ps (-8.3 ps on a register path, the rest on port paths) and hold -530.8 / -612.4 ps (-64.0 ps on a register path at the fast corner); the DFA loop meets setup by 6.8 ps | `make pnr` on commit bf9d4e2 |
-| layout of ndp_pbuf (small), ndp_regs and ndp_act (large) | not closed: the router ends with 17,300, 23,204 and 20,870 faults at the RAM macros' pin edges; on the global routes setup +84.5, -0.3 (a port-to-port path) and +46.6 ps and hold down to -142.7 ps (ndp_pbuf, fast corner); routed netlists proved equal to the RTL | `make pnr` on commit bf9d4e2 (ndp_pbuf, ndp_regs) and 30f6572 (ndp_act) |
+| layout of ndp_pbuf (small), ndp_regs and ndp_act (large), ndp_pbuf and ndp_act on their RTL before 32c124f | not closed: the router ends with 17,300, 23,204 and 20,870 faults at the RAM macros' pin edges; on the global routes setup +84.5, -0.3 (a port-to-port path) and +46.6 ps and hold down to -142.7 ps (ndp_pbuf, fast corner); routed netlists proved equal to the RTL | `make pnr` on commit bf9d4e2 (ndp_pbuf, ndp_regs) and 30f6572 (ndp_act) |
 | layout of ndp_flow (large build) | not closed: setup -1,500 ps after detailed placement and a shortest clock period of 2,676 ps after clock tree synthesis (-1,711 and 2,688 ps before the end table, at 9cf95fb); run to the end, the router leaves 73,553 faults and unrouted nets, and the global routes give setup -380.6 ps on register paths and -708.9 ps on the port-to-port path from `now` to `aged_evt`, hold +5.3 / -4.5 ps | `make pnr` on commit 311f2bf |
 | layout of ndp_disp (large build) | not placed: 17,783 pins against 9,936 places on the top and bottom edges | `make pnr` on commit bf9d4e2 |
 | synthesized netlist of the small build in the simulator, from X | every valid, ready and irq output known in the 500 cycles after reset; `test_flow.HandshakeAlertCloseTest` passes | `make gate-sim` on commit 3979653 |
 | large build at 400 MHz, slow corner, by the synthesis layout estimate | met with 71 ps to spare, 1,331,879 cells, 2.64 mm2 with RAM macros; with ideal clocks and unbuffered nets five units still miss (worst -680 ps, ndp_flow) | `make synth` on commit 3979653 |
 | DFA table loop (ideal clocks, unbuffered) | +638 ps | `make synth` on commit 3979653 |
 
-The block is not at release 1.0: the layout of six of its eight units
-does not yet meet the 400 MHz targets at both corners with every net routed
+The block is not at release 1.0: the layout of six of its nine blocks (the
+eight units and the AXI arbiter) does not yet meet the 400 MHz targets at both corners with every net routed
 and no DRC fault. `syn/README.rst` gives the layout of each unit, its
 settings and the open problems, and `doc/known_issues.rst` lists what
 remains with the best figure of each unit.
