@@ -1,9 +1,7 @@
-# A ready output that must be low while rst_n is low is gated by rst_n through
-# gates alone, so it is a path from port to port. Placement hangs its gate deep
-# in the reset tree, where the tree's delay and the hold buffers of the path
-# together miss the port budget. The first gate of each such path is moved onto
-# the net of the reset input's own buffer, ahead of the tree. Only a gate that
-# sees the same polarity there is moved.
+# Every path from rst_n to an output port has its first gate moved from deep
+# in the reset tree onto the net of the reset input's own buffer, where it sees
+# the same polarity, as the tree's delay leaves such a path short of its budget.
+
 proc is_repeater {instance} {
   return [regexp {^(BUF|INV|HB)} [[$instance getMaster] getName]]
 }
