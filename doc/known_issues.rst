@@ -312,6 +312,9 @@ requirements. The best figure of each unit:
   the RTL before 32c124f, which took every path from port to port off
   ndp_pbuf and ndp_act, and before the reset gate of ndp_regs' port path was
   moved ahead of the reset tree. None of the three has been laid out since.
+  With the gate moved, the flow's steps up to global routing met every path
+  of ndp_regs at both corners on the global routes (``syn/README.rst``, Open
+  problems), but that was not a run of ``make pnr``.
 * ndp_flow (large): misses. Its setup after detailed placement (-1,500 ps)
   and its shortest clock period after clock tree synthesis (2,676 ps) are
   back to those before the end table (-1,711 and 2,688 ps). Run to the end,
