@@ -19,6 +19,33 @@ foreach inst [$block getInsts] {
 }
 set macros [lsort -index 1 $macros]
 
+# PIN STRIPS
+# The register-file views (fakeregfile_*) start their M4 obstruction 0.1 um in
+# from the pin edge, where their M4 supply rails end 48 nm from the pins. The
+# router dropped vias on the pins and jogged in that strip against the rail
+# ends, which left thousands of faults per column. The obstruction of such a
+# view is extended to its pin edge, as the fakeram views have it, so the pins
+# are reached on M4 from outside the macro.
+set m4 [[[ord::get_db] getTech] findLayer M4]
+set masters [dict create]
+foreach entry $macros {
+  dict set masters [[lindex $entry 2] getMaster] 1
+}
+foreach master [dict keys $masters] {
+  set strip_end [$master getWidth]
+  set strip_top 0
+  foreach box [$master getObstructions] {
+    if {[$box getTechLayer] eq $m4} {
+      set strip_end [expr {min($strip_end, [$box xMin])}]
+      set strip_top [expr {max($strip_top, [$box yMax])}]
+    }
+  }
+  if {$strip_end > 0 && $strip_top > 0} {
+    odb::dbBox_create $master $m4 0 0 $strip_end $strip_top
+    puts "Pin strip of [$master getName] covered on M4 up to [format %.3f [expr {$strip_end / double($dbu)}]] um"
+  }
+}
+
 # PIN TRACKS
 # A macro's pins are only a track wide, so each column is put where its pins
 # lie on the M4 tracks and their edge on an M5 track. Off the tracks, the
