@@ -54,9 +54,17 @@ export SETUP_SLACK_MARGIN = 0
 # cap of its own, in percent of the cells.
 HOLD_BUFFER_PERCENT_ndp_parse = 30
 
+# The units with register-file columns stopped at the same cap.
+HOLD_BUFFER_PERCENT_ndp_regs = 30
+HOLD_BUFFER_PERCENT_ndp_act  = 30
+HOLD_BUFFER_PERCENT_ndp_pbuf = 30
+
 # A few of its hold ends lose up to 33 ps from the global-route estimate to
 # extraction, so timing is repaired once more on the extracted routes.
 ROUTED_REPAIR_ndp_parse = 1
+ROUTED_REPAIR_ndp_regs  = 1
+ROUTED_REPAIR_ndp_act   = 1
+ROUTED_REPAIR_ndp_pbuf  = 1
 
 ifneq ($(HOLD_BUFFER_PERCENT_$(UNIT)),)
 export HOLD_BUFFER_PERCENT   = $(HOLD_BUFFER_PERCENT_$(UNIT))
