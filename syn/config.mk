@@ -49,22 +49,23 @@ export PLACE_DENSITY_LB_ADDON = 0.10
 export HOLD_SLACK_MARGIN = 5
 export SETUP_SLACK_MARGIN = 0
 
+# The units with register-file columns stopped at the same hold cap as the
+# parse unit and take its two extra repairs.
+HOLD_BUFFER_PERCENT_ndp_regs = 30
+HOLD_BUFFER_PERCENT_ndp_act  = 30
+HOLD_BUFFER_PERCENT_ndp_pbuf = 30
+ROUTED_REPAIR_ndp_regs = 1
+ROUTED_REPAIR_ndp_act  = 1
+ROUTED_REPAIR_ndp_pbuf = 1
+
 # The parse unit's hold repair inside the global-route step stops at its cap
 # of 20 % of the cells. A second pass after that step takes the rest under a
 # cap of its own, in percent of the cells.
 HOLD_BUFFER_PERCENT_ndp_parse = 30
 
-# The units with register-file columns stopped at the same cap.
-HOLD_BUFFER_PERCENT_ndp_regs = 30
-HOLD_BUFFER_PERCENT_ndp_act  = 30
-HOLD_BUFFER_PERCENT_ndp_pbuf = 30
-
 # A few of its hold ends lose up to 33 ps from the global-route estimate to
 # extraction, so timing is repaired once more on the extracted routes.
 ROUTED_REPAIR_ndp_parse = 1
-ROUTED_REPAIR_ndp_regs  = 1
-ROUTED_REPAIR_ndp_act   = 1
-ROUTED_REPAIR_ndp_pbuf  = 1
 
 ifneq ($(HOLD_BUFFER_PERCENT_$(UNIT)),)
 export HOLD_BUFFER_PERCENT   = $(HOLD_BUFFER_PERCENT_$(UNIT))
