@@ -273,9 +273,9 @@ Layout and equivalence
 
 Layout was run unit by unit with ``make pnr``, on the RTL of the commit that
 ``syn/README.rst`` names for each unit, the same RTL as the delivered one.
-The clock was never relaxed. Only ndp_tcp and ndp_parse meet every layout
-figure, so the block does not yet meet the layout targets of the
-requirements. The best figure of each unit:
+The clock was never relaxed. Only ndp_tcp, ndp_parse, ndp_regs and ndp_act
+meet every layout figure, so the block does not yet meet the layout targets
+of the requirements. The best figure of each unit:
 
 * ndp_tcp (large build): passes. Setup and hold slack +482.4 and +35.8 ps
   at the slow corner and +681.1 and +3.3 ps at the fast one, every net
@@ -293,14 +293,22 @@ requirements. The best figure of each unit:
   and by up to 67 ps on port paths, and hold misses by 64 ps at the fast
   corner on a register path and by more on port paths. The DFA loop meets
   setup by 6.8 ps.
-* ndp_pbuf (small), ndp_regs (large) and ndp_act (large): the router ends
-  by itself with 17,300, 23,204 and 20,870 faults at the RAM macros' pin
-  edges, next to the supply rails of the platform's macro views. That cause
-  was read from the views, not proved. On the global routes setup meets in
-  ndp_pbuf and ndp_act and misses by 0.3 ps on a port-to-port path of
-  ndp_regs, and hold misses by up to 142.7 ps at the fast corner (ndp_pbuf).
-  Their routed netlists were proved equal to the RTL, but extraction
-  refuses the shorts, so they have no post-route timing.
+* ndp_regs (large build): passes. Setup and hold slack +225.2 and +39.0 ps
+  at the slow corner and +508.4 and +6.5 ps at the fast one, every net
+  routed, no DRC fault, and the routed netlist proved equal to the RTL.
+* ndp_act (large build): passes. Setup and hold slack +80.2 and +16.3 ps at
+  the slow corner and +438.5 and +9.4 ps at the fast one, every net routed,
+  no DRC fault, and the routed netlist proved equal to the RTL.
+* ndp_pbuf (small build): routed with no fault and proved equal, and every
+  path into a register or macro meets setup and hold at both corners. Hold
+  misses by 59.2 ps at the fast corner on the port-to-port path from
+  ``rst_n`` to ``ptab_wr_ready``, which both hold repairs left.
+* The three units above hold 64 register-file macros each. The router left
+  17,300 to 23,204 faults at their pin edges until the layout extended the
+  M4 blockage of the register-file views to the pin edge, where the views
+  leave a strip open beside the supply rail ends (``syn/README.rst``,
+  Register-file macros). These three units take the parse unit's two extra
+  hold repairs.
 * ndp_flow (large): misses. Its setup after detailed placement (-1,500 ps)
   and its shortest clock period after clock tree synthesis (2,676 ps) are
   back to those before the end table (-1,711 and 2,688 ps). Run to the end,
