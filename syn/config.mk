@@ -26,6 +26,13 @@ export CORNERS      = WC BC
 export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
+# CORNER MODES
+# Each corner is timed in a mode of its own, so that the virtual clock of the port
+# delays follows that corner's clock tree (corner_modes.tcl). The platform sets its
+# own PLATFORM_TCL after this file, hence the override.
+override export PLATFORM_TCL = $(SYN_HOME)/corner_libraries.tcl
+export LAYER_PARASITICS_FILE = $(SYN_HOME)/corner_modes.tcl
+
 # FLOORPLAN AND PLACEMENT
 UTILIZATION_ndp_regs = 25
 UTILIZATION_ndp_pbuf = 30
