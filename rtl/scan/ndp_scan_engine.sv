@@ -192,9 +192,12 @@ module ndp_scan_engine
 
   // COMMAND INTAKE
   // A new service period is taken only by a quiet engine. Commands are taken
-  // during a pause too, since no job is decided until it ends.
+  // during a pause too, since no job is decided until it ends. The ready is
+  // built from registers alone, so it has no path from rst_n. In reset it may
+  // be high, but the dispatcher resets at the same edge and neither side keeps
+  // a take made then.
   assign quiet = (ctl == CT_IDLE) && !jobq_valid && fetch_idle && !out_valid;
-  assign cmd_ready = rst_n && (jobq_count != JOBQ_FULL) && (open || quiet);
+  assign cmd_ready = (jobq_count != JOBQ_FULL) && (open || quiet);
   assign cmd_take = cmd_valid && cmd_ready;
 
   always_ff @(posedge clk) begin
