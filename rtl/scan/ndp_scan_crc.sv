@@ -2,7 +2,8 @@
 module ndp_scan_crc (
     input  logic        clk,
     input  logic        rst_n,
-    input  logic        init,
+    input  logic        start,    // never with a byte
+    input  logic        restart,
     input  logic        enable,
     input  logic [ 7:0] data,
     output logic [31:0] crc
@@ -14,7 +15,7 @@ module ndp_scan_crc (
   logic [31:0] seed;
   logic [31:0] state_next;
 
-  assign seed = init ? '1 : state;
+  assign seed = restart ? '1 : state;
 
   // ONE BYTE, LSB FIRST
   always_comb begin
@@ -28,13 +29,15 @@ module ndp_scan_crc (
     end
   end
 
-  // A byte in the same cycle as init is the first byte of the new CRC.
+  // A byte in the same cycle as a restart is the first byte of the new CRC.
+  // A start comes only between jobs, when no byte steps, so it is kept out of
+  // the byte logic and off its depth.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       state <= '1;
     end else if (enable) begin
       state <= state_next;
-    end else if (init) begin
+    end else if (start || restart) begin
       state <= '1;
     end
   end

@@ -581,12 +581,13 @@ module ndp_scan_engine
 
   // PAYLOAD CRC
   ndp_scan_crc u_crc (
-      .clk   (clk),
-      .rst_n (rst_n),
-      .init  (run_start || crc_restart),
-      .enable(step && !sel_load),
-      .data  (sel_byte),
-      .crc   (crc)
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .start  (run_start),
+      .restart(crc_restart),
+      .enable (step && !sel_load),
+      .data   (sel_byte),
+      .crc    (crc)
   );
 
   // RETRANSMISSION CHECK

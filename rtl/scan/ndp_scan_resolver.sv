@@ -78,6 +78,7 @@ module ndp_scan_resolver
   logic         [       RULE_W-1:0] rule_id;
   rule_action_e                     rule_action;
   logic         [        LEN_W-1:0] rule_offset;
+  logic         [             31:0] job_seq;
 
   logic         [ACCEPT_USED_W-1:0] accept_entry;
   logic         [ MLIST_USED_W-1:0] mlist_entry;
@@ -188,7 +189,16 @@ module ndp_scan_resolver
   end
 
   // ACCUMULATE
-  // Rules arrive in byte order and in list order within a byte.
+  // Rules arrive in byte order and in list order within a byte. The block
+  // point adds to a copy of the sequence number taken at the clear, because
+  // the input comes through the engine's queue head and would leave the sum
+  // no time.
+  always_ff @(posedge clk) begin
+    if (clear) begin
+      job_seq <= seq;
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (!rst_n || clear) begin
       n_match     <= '0;
@@ -211,7 +221,7 @@ module ndp_scan_resolver
       end
       if (!block_found && (rule_action == RA_BLOCK || rule_action == RA_RESET)) begin
         block_found <= 1'b1;
-        block_point <= seq + 32'(rule_offset);
+        block_point <= job_seq + 32'(rule_offset);
       end
     end
   end
