@@ -288,11 +288,15 @@ requirements. The best figure of each unit:
   Home Address option made the unit 221,801 cells in layout, about half as
   many again as before it, mostly the frame windows that its eight stages
   keep.
-* ndp_scan (small build, 4 engines): routed with no fault and proved equal,
-  but setup misses by 8.3 ps on an engine's queue head (a register path)
-  and by up to 67 ps on port paths, and hold misses by 64 ps at the fast
-  corner on a register path and by more on port paths. The DFA loop meets
-  setup by 6.8 ps.
+* ndp_scan (small build, 4 engines, commit 61d1cb6): routed with no fault
+  and proved equal, and the queue head of an engine now meets setup by
+  464.2 ps. It still misses. The DFA loop misses setup by 761.9 ps at the slow
+  corner (it met by 6.8 ps in the run before, with the same loop RTL),
+  outputs miss setup by 577.4 ps at the slow corner and hold by 348.1 ps at
+  the fast one, and register and input ends miss hold by 70.0 ps at the slow
+  corner and 49.4 ps at the fast one. Hold repair stopped at its cap in the
+  clock tree step. The port figures carry the one latency range of the
+  virtual clock over both corners.
 * ndp_pbuf (small), ndp_regs (large) and ndp_act (large): the router ends
   by itself with 17,300, 23,204 and 20,870 faults at the RAM macros' pin
   edges, next to the supply rails of the platform's macro views. That cause
