@@ -18,6 +18,8 @@ module ndp_flow_chk
     input logic      [         WAYS-1:0] set_valid,
     input logic      [              1:0] victim,
     input set_tag_t                      set_tag,
+    input logic      [         WAYS-1:0] set_match,        // stage 2's key compare
+    input flow_key_t                     set_key,          // stage 2's looked-up key
     input flow_key_t                     install_key,
     input logic                          pinned_replay,
     input logic                          hit_op,
@@ -179,6 +181,7 @@ module ndp_flow_chk
 
   logic [   MSHRS-1:0] alloc_match;
   logic [    WAYS-1:0] key_dup;
+  logic [    WAYS-1:0] key_match;
   logic [    WAYS-1:0] way_cached;
   logic [WB_SLOTS-1:0] wb_same_way;
   logic [WB_SLOTS-1:0] wb_install_way;
@@ -212,6 +215,7 @@ module ndp_flow_chk
     end
     for (int w = 0; w < WAYS; w++) begin
       key_dup[w] = 2'(w) != victim && set_valid[w] && set_tag.way[w].key == install_key;
+      key_match[w] = set_tag.way[w].key == set_key;
       way_cached[w] = set_valid[w] && set_tag.way[w].bucket == install_bucket &&
                       set_tag.way[w].dway == install_dway;
     end
@@ -354,6 +358,11 @@ module ndp_flow_chk
   ) == stage2_set |-> set_tag == $past(
       tag_wdata
   ));
+
+  // the compare made ahead of the write matches the tag that stage 2 holds
+  a_match_fresh :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+    tag_read |-> set_match == key_match);
 
   assign bits_now = bits_stored(bits_held, stage2_set, bits_pending);
 
@@ -791,6 +800,8 @@ bind ndp_flow ndp_flow_chk u_flow_chk (
     .set_valid(u_tags.set_valid),
     .victim(u_tags.victim),
     .set_tag(u_tags.stage2_tag),
+    .set_match(u_tags.stage2_match),
+    .set_key(u_tags.stage2.desc.key),
     .install_key(u_tags.stage2_install_key),
     .pinned_replay(u_tags.stage2.op == ndp_flow_pkg::OP_REPLAY && u_tags.stage2.replay.pinned),
     .hit_op         (u_tags.stage2.op == ndp_flow_pkg::OP_NEW ||

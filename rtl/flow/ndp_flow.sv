@@ -88,6 +88,7 @@ module ndp_flow
   logic                      sweep_taken;
   logic                      sweep_refused;
   logic                      sweep_marking;
+  logic                      sweep_enable_q;
 
   // TABLE ERRORS
   logic                      read_error;
@@ -119,12 +120,20 @@ module ndp_flow
   // AGING SWEEP
   assign timeouts = '{est: cfg.timeout_est, syn: cfg.timeout_syn, closed: cfg.timeout_closed};
 
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      sweep_enable_q <= 1'b0;
+    end else begin
+      sweep_enable_q <= cfg.enable;
+    end
+  end
+
   ndp_flow_sweep u_sweep (
       .clk        (clk),
       .rst_n      (rst_n),
       .interval   (cfg.sweep_interval),
       .bucket_log2(cfg.bucket_log2),
-      .pause      (!cfg.enable || table_error_q || clear_busy),
+      .pause      (!sweep_enable_q || table_error_q || clear_busy),
       .now        (now),
       .valid      (sweep_valid),
       .ready      (sweep_ready),

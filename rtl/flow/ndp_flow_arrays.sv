@@ -12,6 +12,8 @@ module ndp_flow_arrays
     input  logic      [SET_W-1:0] raddr,
     input  logic      [SET_W-1:0] compare_set,
     output set_tag_t              tag,
+    output set_tag_t              tag_older,    // before this cycle's write
+    output logic                  tag_written,  // this cycle's write is to the compare set
     output set_meta_t             meta,
     output logic      [ WAYS-1:0] valid,
     output logic      [ WAYS-1:0] dirty,
@@ -113,12 +115,9 @@ module ndp_flow_arrays
   end
 
   always_comb begin
-    tag = tag_rdata;
+    tag_older = tag_rdata;
     if (tag_we_prev && prev_set_q) begin
-      tag = tag_wdata_prev;
-    end
-    if (tag_we && same_set_q) begin
-      tag = tag_wdata;
+      tag_older = tag_wdata_prev;
     end
     meta = meta_rdata;
     if (meta_we_prev && prev_set_q) begin
@@ -128,6 +127,9 @@ module ndp_flow_arrays
       meta = meta_wdata;
     end
   end
+
+  assign tag_written = tag_we && same_set_q;
+  assign tag         = tag_written ? tag_wdata : tag_older;
 
   // VALID AND DIRTY BITS
   // The words are read with the RAMs, a cycle ahead of the compare, and the

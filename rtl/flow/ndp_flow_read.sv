@@ -71,11 +71,12 @@ module ndp_flow_read
   logic                  resp_burst_error;
   logic                  resp_rest_match;
   logic [REST_KEY_W-1:0] resp_rest;
-  logic [           2:0] resp_lane;
+  logic [           2:0] resp_lane_q;    // the flow's ends in the beat, taken with it
   logic [1:0][END_CODE_W-1:0] resp_codes;
-  logic                  resp_ends;
   logic [     MSHRS-1:0] resp_sel_q;     // one-hot copy of the index
   logic [     MSHRS-1:0] rerr_q;
+  logic [     MSHRS-1:0] ends_we;
+  logic [          63:0] ends_q         [MSHRS];
 
   // READ ADDRESS
   always_ff @(posedge clk) begin
@@ -134,6 +135,7 @@ module ndp_flow_read
   always_ff @(posedge clk) begin
     resp_idx_q   <= rid[MSHR_W-1:0];
     resp_sel_q   <= MSHRS'(1) << rid[MSHR_W-1:0];
+    resp_lane_q  <= end_lane[rid[MSHR_W-1:0]];
     resp_last_q  <= rlast;
     resp_error_q <= rerror;
     resp_data_q  <= rdata;
@@ -160,15 +162,12 @@ module ndp_flow_read
   assign resp_burst_error = resp_error_q || |(rerr_q & resp_sel_q);
   assign resp_rest_match  = resp_data_q[REST_LSB-DATA_W+:REST_KEY_W] == resp_rest;
   assign resp_codes       = resp_data_q[CODE_LSB-DATA_W+:2*END_CODE_W];
-  assign resp_ends        = resp_valid_q && |(reading_ends & resp_sel_q);
   assign read_error       = done_valid && done_error;
 
   always_comb begin
     resp_rest = '0;
-    resp_lane = '0;
     for (int m = 0; m < MSHRS; m++) begin
       resp_rest |= key_rest[m] & {REST_KEY_W{resp_sel_q[m]}};
-      resp_lane |= end_lane[m] & {3{resp_sel_q[m]}};
     end
   end
 
@@ -203,17 +202,25 @@ module ndp_flow_read
       .rdata(rec_rdata[RECORD_W-1:DATA_W])
   );
 
-  ndp_ram_1r1w #(
-      .WIDTH(64),
-      .DEPTH(MSHRS)
-  ) u_ends_ram (
-      .clk  (clk),
-      .we   (resp_ends),
-      .waddr(resp_idx_q),
-      .wdata(resp_data_q[64*resp_lane+:64]),
-      .re   (rec_re),
-      .raddr(rec_ridx),
-      .rdata(rec_ends)
-  );
+  // END TABLE WORDS
+  // One word per MSHR in registers, each written by its own bit of the
+  // one-hot index, because a decode of resp_idx_q into 32 enables of 64 bits
+  // each missed the clock. A read of the word being written returns the old
+  // word, as the RAM wrappers do.
+  for (genvar m = 0; m < MSHRS; m++) begin : g_ends
+    assign ends_we[m] = resp_valid_q && resp_sel_q[m] && reading_ends[m];
+
+    always_ff @(posedge clk) begin
+      if (ends_we[m]) begin
+        ends_q[m] <= resp_data_q[64*resp_lane_q+:64];
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (rec_re) begin
+      rec_ends <= ends_q[rec_ridx];
+    end
+  end
 
 endmodule

@@ -32,6 +32,7 @@ module ndp_flow_sweep
   logic         [BUCKET_W-1:0] bucket_mask;
   logic         [BUCKET_W-1:0] bucket_next;
   logic                        pass_end;
+  logic                        running_q;    // interval not 0, registered
 
   // MARKING PASSES
   logic                        marking_q;
@@ -41,10 +42,20 @@ module ndp_flow_sweep
 
   assign bucket_mask = ~({BUCKET_W{1'b1}} << bucket_log2);
   assign bucket_next = (bucket_q + BUCKET_W'(1)) & bucket_mask;
-  assign valid       = state_q == S_ASK && !pause && interval != '0;
+  assign valid       = state_q == S_ASK && !pause && running_q;
   assign bucket      = bucket_q & bucket_mask;
   assign marking     = marking_q;
   assign pass_end    = state_q == S_FLY && taken && bucket_next == '0;
+
+  // The interval and the enable reach the request through registers, so that
+  // no configuration input has a path to another unit's ready.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      running_q <= 1'b0;
+    end else begin
+      running_q <= interval != '0;
+    end
+  end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin

@@ -95,6 +95,11 @@ module ndp_flow_tags
 
   // STAGE 1 AND 2 DATA
   set_tag_t                 stage1_tag;
+  set_tag_t                 stage1_tag_older;
+  logic                     stage1_tag_written;
+  logic      [    WAYS-1:0] older_match;
+  logic      [    WAYS-1:0] kept_match;
+  logic                     install_match;
   set_meta_t                stage1_meta;
   desc_t                    stage1_desc;
   logic      [    WAYS-1:0] stage1_match;
@@ -244,6 +249,8 @@ module ndp_flow_tags
       .raddr       (sel.set),
       .compare_set (stage1.set),
       .tag         (stage1_tag),
+      .tag_older   (stage1_tag_older),
+      .tag_written (stage1_tag_written),
       .meta        (stage1_meta),
       .valid       (stage1_valid),
       .dirty       (stage1_dirty),
@@ -269,9 +276,19 @@ module ndp_flow_tags
   // STAGE 1: COMPARE
   assign stage1_desc = (stage1.op == OP_REPLAY) ? from_mshr.replay_desc : stage1.desc;
 
+  // The key is compared with the set as it was before this cycle's write and,
+  // ahead of the decide stage, with each way that such a write can leave. The
+  // install then only selects among the results, so the victim choice stays
+  // off the compare.
   always_comb begin
+    install_match = stage2_install_key == stage1_desc.key;
     for (int w = 0; w < WAYS; w++) begin
-      stage1_match[w] = stage1_tag.way[w].key == stage1_desc.key;
+      older_match[w]  = stage1_tag_older.way[w].key == stage1_desc.key;
+      kept_match[w]   = stage2_tag.way[w].key == stage1_desc.key;
+      stage1_match[w] = older_match[w];
+      if (stage1_tag_written) begin
+        stage1_match[w] = (victim == 2'(w)) ? install_match : kept_match[w];
+      end
     end
     for (int m = 0; m < MSHRS; m++) begin
       stage1_cam[m] = from_mshr.valid[m] && from_mshr.bucket[m] == stage1.bucket;
@@ -335,14 +352,17 @@ module ndp_flow_tags
     end
   end
 
-  assign aged_evt = sweep_go && sweep_retire;
   assign wb_alloc_en = evict_en || sweep_go;
 
-  // HOLD-FREE REQUESTS
+  // RETIREMENT EVENTS AND HOLD-FREE REQUESTS
+  // The aging check reads now, so the event is registered to keep that
+  // input off any path to an output.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
+      aged_evt         <= 1'b0;
       sweep_free_valid <= 1'b0;
     end else begin
+      aged_evt         <= sweep_go && sweep_retire;
       sweep_free_valid <= sweep_free;
     end
     sweep_free_entry <= {stage2.set, sweep_way};
