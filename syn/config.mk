@@ -36,13 +36,27 @@ export CORE_UTILIZATION = $(or $(UTILIZATION_$(UNIT)),40)
 export CORE_ASPECT_RATIO = 1
 export MACRO_PLACE_HALO = 2 2
 
+# The dispatcher has 17,783 ports, and M5 at two tracks a pin holds about
+# 4,980 on one edge of its die. Its pins take M5 and M7 on the top and bottom
+# edges and M6 on the left and right, where M6 passes over the macro columns
+# because the macros block M1 to M4 only.
+PINS_OVER_MACROS_ndp_disp = 1
+
 # Macros stand in columns at the left and right edges of the core
 # (macro_place.tcl), so ports go on the top and bottom edges.
 HAS_MACROS := $(shell grep -l -m1 -E '^ *fake(ram|regfile)' $(SYNTH_NETLIST_FILES) 2>/dev/null)
 ifneq ($(HAS_MACROS),)
 export POST_MACRO_PLACE_TCL = $(SYN_HOME)/macro_place.tcl
+ifeq ($(PINS_OVER_MACROS_$(UNIT)),)
 export PLACE_PINS_ARGS      = -exclude left:* -exclude right:*
 endif
+endif
+
+ifneq ($(PINS_OVER_MACROS_$(UNIT)),)
+export IO_PLACER_H = M6
+export IO_PLACER_V = M5 M7
+endif
+
 export PLACE_DENSITY_LB_ADDON = 0.10
 
 # TIMING REPAIR
