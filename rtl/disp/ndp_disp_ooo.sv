@@ -89,6 +89,10 @@ module ndp_disp_ooo
   logic [   OOO_DIRS-1:0] upd_opens;
   logic [  OOO_DIR_W-1:0] upd_index;
 
+  // The held count is taken from the update register, a cycle after the
+  // decision, so the decision never drives the unit's port.
+  assign held_evt   = upd_insert;
+
   assign upd_opens  = (upd_insert && upd_alloc) ? upd_target : '0;
   assign upd_writes = ((upd_insert || upd_trims) ? upd_target : '0) | upd_close_set;
   assign upd_marks  = (upd_mark && !upd_trims) ? upd_target : '0;
@@ -351,7 +355,6 @@ module ndp_disp_ooo
   assign s2_go = s2_valid && !s2_wait && (!drop_new || cmd_free) && (!insert || hold_wr_ready);
   assign hold_wr_valid = s2_valid && !s2_wait && insert;
   assign hold_wr_job = s2_job;
-  assign held_evt = s2_go && insert;
 
   // DRAIN
   // Freed directions and covered heads give back one segment a cycle from the
