@@ -308,9 +308,14 @@ requirements. The best figure of each unit:
   and on the global routes setup misses by 380.6 ps on register paths (the
   set tag into ``stage2_match``) and by 708.9 ps on the port-to-port path
   from ``now`` to ``aged_evt``. It has no routed netlist to prove equal.
-* ndp_disp (large): its 17,783 pins (the interface of 20 engines) do not
-  fit the top and bottom edges that the pin placer may use, so it was not
-  placed.
+* ndp_disp (large): misses, and has not been laid out to the end. Its
+  17,783 pins (the interface of 20 engines) now go on every edge and are
+  all placed. In the flow's stages run to global routing (settings of
+  f2e7810, main RTL, outside ``make pnr``) setup met on every register path
+  after clock tree synthesis, but hold missed on 59,681 ends, by up to
+  245 ps on port paths, and the hold buffers of the global-route step
+  crowded the die until global routing failed. Details are in the layout
+  notes (Open problems).
 * The large build's scan unit and packet buffer were not laid out, and the
   AXI arbiter in ndp_top was not laid out at all.
 * Equivalence of the routed netlist was proved for every unit whose router
@@ -352,6 +357,10 @@ Timing
   look-up registers into the covered-head count of the update register, 6
   endpoints), and -155 ps in a second attempt that moved that count to the
   update cycle. Two attempts were made, and the table's paths still miss.
+  Placed and with its clock tree, ndp_disp met setup on every register
+  path, and only the output ``held_evt`` missed (-296 ps), so the held
+  count is now taken from the update register, a cycle after the
+  decision.
 * Every fill that evicts a valid way waits about 5 cycles for ndp_act's
   answer to the ends query. With the record store's queue of 6 commands
   ``test_misses.EveryPacketMissesTest`` (large build, DRAM reads after 40
