@@ -77,6 +77,14 @@ Open faults and ordering costs
   without stating it (D64), and gives two outcomes for an RST with FIN and
   no data on a blocked direction (D66). No test covers these rows.
 
+* A reset that holds ``rst_n`` low at one rising edge only stops the
+  simulation on the scan checker's ``a_view_paused`` at the first edges
+  after it, in both builds, with the block idle and with every port busy
+  (``test_reset.ResetOneCycleIdleTest`` and ``test_reset.ResetOneCycleTest``
+  fail). A reset of two edges passes the same test. Whether the ports
+  behave after a one-edge reset is not known, because the simulation stops
+  there.
+
 Verification gaps
 -----------------
 
@@ -94,6 +102,13 @@ Verification gaps
   through their outcomes and the checker's assertions of one-cycle
   collisions. No test drives a verdict within two cycles of its notice,
   which the shortest path of 24 cycles does not allow.
+* The reset tests of ``test_reset`` hold the alert stream once an alert
+  is half taken and give the DRAM write channel 15% ready, so that every
+  port has a burst open at one edge. Any other mix of open bursts at reset
+  is left to ``test_startup.ResetOpenBurstsTest`` and
+  ``test_traffic.ResetMidTrafficTest``, which do not check the outputs in
+  reset at the ports. No test offers a register read and a write together in
+  the first cycle after reset.
 * No test raises a table error while packets wait on the overflow list
   (review row D84).
 * The miss monitor of ``test_misses`` counts an end table read as a record
@@ -364,6 +379,9 @@ Timing
 Limits of the specification
 ---------------------------
 
+* The specification gives no shortest reset. The reset tests take one
+  rising edge with ``rst_n`` low as a whole reset, because every valid
+  output must be 0 from that edge on.
 * The per-flow cap check adds the cell adds that a lookup's read missed but
   does not subtract the pin releases that came after the read, so the count
   it checks can be high by the cells of verdicts taken in that time, and a

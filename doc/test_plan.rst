@@ -50,6 +50,34 @@ Top-level tests
        DRAM write burst all half done, every AXI model reset by ``rst_n``, then
        a register read in the first cycle, table clear, image load and checked
        traffic (L2)
+   * - ``test_reset.PowerUpResetTest``
+     - the first reset, ten edges from random initial state. Every test of
+       the module samples the ports in the middle of each cycle and as
+       ``rst_n`` falls: every ready output 0 while ``rst_n`` is low, every
+       valid output 0 after each edge that sampled it low. After the release
+       an ``INT_MASK`` read offered in cycle 1 must be taken in cycle 1, a
+       UDP frame and a SYN offered on ingress from cycle 1 must wait for the
+       enable write, ``irq`` is 0, every register and a first counter
+       snapshot read their reset values, and no DRAM request, egress frame
+       or alert appears before a command. Bring-up and the two frames and
+       their connection follow, checked by the model (L2)
+   * - ``test_reset.ResetBusyPortsTest``
+     - the same checks for a reset of ten edges, asserted right after an
+       edge that leaves an ingress frame, an egress frame and an alert half
+       taken, DRAM reads outstanding, a DRAM write burst half sent and a
+       register read waiting for its response (forty flows on four cache
+       sets for misses and write-backs, eight cached flows for egress and
+       alerts, the alert stream held once an alert is half taken). A register
+       write also waits for its response where the block took it. Checked
+       traffic on twelve of the flows follows (L2)
+   * - ``test_reset.ResetOneCycleIdleTest``
+     - ``rst_n`` low at one rising edge with the block idle, then a register
+       write with AW and W offered together in cycle 1, which must both be
+       taken in cycle 1, and the checks of ``PowerUpResetTest``
+   * - ``test_reset.ResetOneCycleTest``
+     - a reset of one edge with every port busy as in
+       ``ResetBusyPortsTest``, and the write of ``ResetOneCycleIdleTest`` in
+       cycle 1
    * - ``test_startup.LoadErrorResponseTest``
      - SLVERR on the image header and on a transition row, both before the
        pause: load error, its interrupt, no table write after the header
