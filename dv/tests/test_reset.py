@@ -25,11 +25,6 @@ def reset_values():
     return values
 
 
-def held(flag):
-    while True:
-        yield flag[0]
-
-
 class ResetTest(NdpTest):
     """Checks every handshake output against rst_n for the whole test, and after each release
     the first-cycle register access, the ingress frames offered from cycle 1 and the register
@@ -303,8 +298,9 @@ class ResetBusyTest(ResetTest):
             raise TestFailure(f"irq low with INT_STATUS {status:#x} masked in")
 
         # Ten flows on each of four cache sets keep the DRAM port busy with misses and
-        # write-backs. Cached flows on other sets keep egress and alerts going once the DRAM
-        # channels are held, two of their segments to each crowded one.
+        # write-backs, and eight cached flows on other sets keep egress and alerts busy with
+        # two segments to each crowded one. The write channel is slow, so that a write-back
+        # burst stays half sent for several cycles.
         crowd = crowded_sets(CACHE_SETS, 4, 10, per_bucket=3)
         connections = aimed(bench.model, 40, crowd, rng)
         warm = aimed(bench.model, 8, distinct_sets(CACHE_SETS, avoid=list(crowd.sets)), rng, net=20)
