@@ -74,14 +74,20 @@ export PLACE_DENSITY_LB_ADDON = 0.10
 export HOLD_SLACK_MARGIN = 5
 export SETUP_SLACK_MARGIN = 0
 
-# The units with register-file columns stopped at the same hold cap as the
+# The units with RAM macro columns stopped at the same hold cap as the
 # parse unit and take its two extra repairs.
 HOLD_BUFFER_PERCENT_ndp_regs = 30
 HOLD_BUFFER_PERCENT_ndp_act  = 30
 HOLD_BUFFER_PERCENT_ndp_pbuf = 30
+HOLD_BUFFER_PERCENT_ndp_scan = 30
+HOLD_BUFFER_PERCENT_ndp_disp = 30
+HOLD_BUFFER_PERCENT_ndp_flow = 30
 ROUTED_REPAIR_ndp_regs = 1
 ROUTED_REPAIR_ndp_act  = 1
 ROUTED_REPAIR_ndp_pbuf = 1
+ROUTED_REPAIR_ndp_scan = 1
+ROUTED_REPAIR_ndp_disp = 1
+ROUTED_REPAIR_ndp_flow = 1
 
 # The parse unit's hold repair inside the global-route step stops at its cap
 # of 20 % of the cells. A second pass after that step takes the rest under a
