@@ -359,10 +359,12 @@ module ndp_flow_chk
       tag_wdata
   ));
 
-  // the compare made ahead of the write matches the tag that stage 2 holds
+  // the compare made ahead of the write matches the tag that stage 2 holds,
+  // on the valid ways, as only those can hit; the keys of a way never
+  // written stay unknown on a four-state simulator
   a_match_fresh :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
-    tag_read |-> set_match == key_match);
+    tag_read |-> (set_match & set_valid) == (key_match & set_valid));
 
   assign bits_now = bits_stored(bits_held, stage2_set, bits_pending);
 
