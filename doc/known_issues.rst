@@ -81,13 +81,28 @@ Open faults and ordering costs
   simulation on the scan checker's ``a_view_paused`` at the first edges
   after it, in both builds, with the block idle and with every port busy
   (``test_reset.ResetOneCycleIdleTest`` and ``test_reset.ResetOneCycleTest``
-  fail). A reset of two edges passes the same test. Whether the ports
-  behave after a one-edge reset is not known, because the simulation stops
-  there.
+  fail). A reset of two edges passed the same checks. With the bound
+  checkers left out of the model (``--filelist rtl/large.f``, large build
+  only) both tests pass every check at the ports and against the model, so
+  the fault is in the checker's rule or in scan state that no port has shown
+  yet.
 
 Verification gaps
 -----------------
 
+* The checkers' rule for the valids that ndp_parse sends to other units and
+  for the readies of ndp_pbuf now holds from the second clock edge of reset,
+  as the block-level rule does for the block's ports. It held from the first
+  edge while these outputs had a combinational ``rst_n`` term, which the
+  layout of each unit alone could not time. A take in the first cycle of
+  reset is dropped by both sides, which reset at the same edge; what such a
+  take leaves in the packet table or link RAMs was not checked. The same
+  holds for an engine's command ready of ndp_scan.
+* ndp_act now takes one item every other cycle and ndp_tcp one lookup every
+  other cycle behind a full S2 and S3, to keep their readies off paths from
+  port to port. ``test_targets.ImixLineRateTest`` still forwards every frame
+  at 50 Gb/s and 10 Gb/s with no ingress stall (``make regress`` on
+  e856d25). Loads beyond the tests' were not measured.
 * CI runs every test at the runner's seed 1 only. The runner's seed sets
   the simulator's random initial state, while the flows and timing of
   ``test_traffic.RandomMixedTest`` come from the test's own seed. The
@@ -290,62 +305,38 @@ Layout and equivalence
 Layout was run unit by unit with ``make pnr``, on the RTL of the commit that
 ``syn/README.rst`` names for each unit. The AXI arbiter, the only logic of
 ``ndp_top`` outside the units, is laid out as a unit of its own. The clock
-was never relaxed. Only ndp_tcp, ndp_parse, ndp_axi_arb, ndp_regs and ndp_act
-meet every layout figure, so the block does not yet meet the layout targets
-of the requirements. The best figure of each unit:
+was never relaxed. ndp_tcp, ndp_parse, ndp_act, ndp_pbuf, ndp_regs and
+ndp_axi_arb pass every check on e856d25. ndp_scan, ndp_disp and ndp_flow
+miss, so plain ``make pnr`` fails and the block does not yet meet the layout
+targets of the requirements.
 
-* ndp_tcp (large build, af30150): passes. Setup and hold slack +496.6 and
-  +19.4 ps at the slow corner and +1,155.1 and +3.8 ps at the fast one,
-  every net routed, no DRC fault, and the routed netlist proved equal to
-  the RTL.
-* ndp_parse (large build, 751f4d6): passes. Setup and hold slack +228.5
-  and +52.2 ps at the slow corner and +502.2 and +5.0 ps at the fast one,
-  every net routed, no DRC fault, and the routed netlist proved equal to
-  the RTL. Hold needed a second repair after global routing and a repair on
-  the extracted routes, both set for this unit alone. The option walk of
-  the Home Address option made the unit about 220,000 cells in layout,
-  about half as many again as before it, mostly the frame windows that its
-  eight stages keep.
-* ndp_axi_arb (large build, af30150): passes. Setup and hold slack +562.3
-  and +30.7 ps at the slow corner and +724.7 and +8.2 ps at the fast one,
-  every net routed, no DRC fault, and the routed netlist proved equal to
-  the RTL. Its 3,705 pins set its die, and nearly every register faces a
-  port, so it takes the parse unit's two hold repairs at a cap of 60 %.
-* ndp_scan (small build, 4 engines, commit 61d1cb6): routed with no fault
-  and proved equal, and the queue head of an engine now meets setup by
-  464.2 ps. It still misses. The DFA loop misses setup by 761.9 ps at the slow
-  corner (it met by 6.8 ps in the run before, with the same loop RTL),
-  outputs miss setup by 577.4 ps at the slow corner and hold by 348.1 ps at
-  the fast one, and register and input ends miss hold by 70.0 ps at the slow
-  corner and 49.4 ps at the fast one. Hold repair stopped at its cap in the
-  clock tree step. The port figures carry the one latency range of the
-  virtual clock over both corners.
-* ndp_regs (large build): passes. Setup and hold slack +225.2 and +39.0 ps
-  at the slow corner and +508.4 and +6.5 ps at the fast one, every net
-  routed, no DRC fault, and the routed netlist proved equal to the RTL.
-* ndp_act (large build): passes. Setup and hold slack +80.2 and +16.3 ps at
-  the slow corner and +438.5 and +9.4 ps at the fast one, every net routed,
-  no DRC fault, and the routed netlist proved equal to the RTL.
-* ndp_pbuf (small build): routed with no fault and proved equal, and every
-  path into a register or macro meets setup and hold at both corners. Hold
-  misses by 59.2 ps at the fast corner on the port-to-port path from
-  ``rst_n`` to ``ptab_wr_ready``, which both hold repairs left.
-* The three units above hold 64 register-file macros each. The router left
-  17,300 to 23,204 faults at their pin edges until the layout extended the
-  M4 blockage of the register-file views to the pin edge, where the views
-  leave a strip open beside the supply rail ends (``syn/README.rst``,
-  Register-file macros). These three units take the parse unit's two extra
-  hold repairs.
-* ndp_flow (large): misses. Its setup after detailed placement (-1,500 ps)
-  and its shortest clock period after clock tree synthesis (2,676 ps) are
-  back to those before the end table (-1,711 and 2,688 ps). Run to the end,
-  the router leaves 73,553 faults and unrouted nets among its 337 macros,
-  and on the global routes setup misses by 380.6 ps on register paths (the
-  set tag into ``stage2_match``) and by 708.9 ps on the port-to-port path
-  from ``now`` to ``aged_evt``. It has no routed netlist to prove equal.
-* ndp_disp (large): its 17,783 pins (the interface of 20 engines) do not
-  fit the top and bottom edges that the pin placer may use, so it was not
-  placed.
+* ndp_scan (small build, 4 engines): misses. Its last run to the end
+  (61d1cb6) routed with no fault and was proved equal, with the queue head
+  met by 464.2 ps, but the DFA loop missed setup by 761.9 ps (it met by
+  6.8 ps on bf9d4e2 with the same loop RTL) and port paths missed by up to
+  577.4 ps (setup, WC) and 348.1 ps (hold, BC) against one latency range
+  over both corners. On e856d25, with the corner modes, hold met and the DFA
+  loop missed by 46.9 ps on the global-route estimate, but global routing
+  failed on congestion in a channel between the row macro columns. Two
+  attempts this round.
+* ndp_disp (large): misses. Its 17,783 pins now fit on every edge, but the
+  last run, to global routing on the RTL before 8d2e1c0 and with one latency
+  range of the virtual clock over both corners, failed hold on 59,681 ends
+  and then global routing on congestion (7 % of the die over capacity). It
+  has not been laid out with the corner modes, the extra hold repairs or
+  8d2e1c0. One attempt this round.
+* ndp_flow (large): misses. Its last run to the end (311f2bf) left 73,553
+  router faults and unrouted nets among its 337 macros and missed setup by
+  708.9 ps on the global routes. On ac371ff, before the register-file
+  blockage and the corner modes, its global routes missed setup by
+  415.0 ps (a record RAM's read data to the ``fill`` output) and hold by
+  251.1 ps at the fast corner on a path from port to port. It has no routed
+  netlist to prove equal.
+* The fast corner's library of the platform has no timing arc of the group
+  the linked cells name for the A input of ``XNOR2`` and ``XOR2``, and the
+  timer passes those four arcs by with a warning at every step, as it did
+  before the corner modes. Paths through them at the fast corner may be
+  timed short. Not traced further.
 * The large build's scan unit and packet buffer were not laid out.
 * Equivalence of the routed netlist was proved for every unit whose router
   wrote one. ndp_disp and ndp_flow have no routed netlist.

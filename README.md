@@ -84,8 +84,8 @@ the host only after its verdict. Alerts leave on a 128-bit stream.
 
 | figure | value | measured by |
 |---|---|---|
-| 50 Gb/s IMIX, 1,024 flows (32 backlogged), 200,000 cycles, large build | 8,156 of 8,156 frames forwarded, no ingress stall, 1,913 misses with up to 7 in flight, engines busy 58% to 69%, dispatcher queue up to 21, packet buffer high-water 145 of 2,048 cells | `make regress` (`test_targets.ImixLineRateTest`) on commit 3979653 |
-| 10 Gb/s IMIX, 256 flows (8 backlogged), 200,000 cycles, small build | 1,632 of 1,632 frames forwarded, no ingress stall, 406 misses with up to 4 in flight, engines busy 60% to 71%, queue up to 6, high-water 32 of 512 cells | `make regress` (`test_targets.ImixLineRateTest`) on commit 3979653 |
+| 50 Gb/s IMIX, 1,024 flows (32 backlogged), 200,000 cycles, large build | 8,156 of 8,156 frames forwarded, no ingress stall, 1,912 misses with up to 7 in flight, engines busy 59.5% to 70.0%, dispatcher queue up to 21, packet buffer high-water 145 of 2,048 cells | `make regress` (`test_targets.ImixLineRateTest`) on commit e856d25 |
+| 10 Gb/s IMIX, 256 flows (8 backlogged), 200,000 cycles, small build | 1,632 of 1,632 frames forwarded, no ingress stall, 405 misses with up to 4 in flight, engines busy 60.3% to 71.3%, queue up to 6, high-water 32 of 512 cells | `make regress` (`test_targets.ImixLineRateTest`) on commit e856d25 |
 | 30% random-tuple SYNs among established IMIX at line rate | no established flow lost its context or a packet: 3,247 of 3,247 frames forwarded (large), 650 of 650 (small), no restart alert | `make test` (`test_targets.RandomSynLineRateTest`) |
 | minimum-size frames at 50 Gb/s (one every 5.4 cycles) | 0 ingress stall cycles over 1,600 frames (large build) | `make test` (`test_traffic.MinSizeLineRateTest`) |
 | every packet a cache miss at the line rate, 60-byte frames then IMIX, DRAM reads after 40 cycles | no ingress stall and every frame forwarded as a miss in both builds. Large: 4,096 60-byte frames in 22,020 cycles with up to 21 misses in flight (mean 17.8), 96 cycles a miss, then 1,024 IMIX frames with up to 10 (mean 3.9). Small: 2,304 60-byte frames with up to 4 in flight (mean 3.6), then 512 IMIX frames | `make test` (`test_misses.EveryPacketMissesTest`) |
@@ -95,21 +95,19 @@ the host only after its verdict. Alerts leave on a 128-bit stream.
 | line and branch coverage of the design RTL, both builds merged, CI's test set | 99.3% of lines, 98.4% of branches, every unit over 90%, every cover property hit, no exclusion | `make coverage` on commit e452a88 |
 | formal proofs at small sizes | nine proofs pass: packet-buffer cells (4) and the miss bound unbounded by k-induction, the dispatcher's one engine a direction bounded at depth 39 on 2 cells (a second service period) and its arrival order at depth 23 on 4 cells, each with a cover run of what its depth reaches, the out-of-order release order and the cache pins bounded at depth 7, and ndp_act's header jobs (never refused to a frame that needs one, small build) unbounded by k-induction; the SVA of the first eight passes on the simulator of `tools/` in one top-level test | `make formal` |
 | one-line faults of the mutant table | all 43 rows killed or proved, none waived: 40 killed by their test (M40 by the owner proof failing on its copy, M28 by a bound-checker assertion on the four-state simulator), M31 and M23 proved equivalent by eqy, M37 by an unbounded proof against a model of ndp_act; 27.1 CPU minutes at two jobs, of which 7.3 for the unmutated models and the unmutated runs of the catching tests | `make mutants` on commit e452a88 |
-| layout of ndp_tcp (large build), slow and fast corners | setup +496.6 / +1,155.1 ps, hold +19.4 / +3.8 ps, 48,215 cells, every net routed, no DRC fault, routed netlist proved equal to the RTL | `make pnr` on commit af30150 |
-| layout of ndp_parse (large build), slow and fast corners | setup +228.5 / +502.2 ps, hold +52.2 / +5.0 ps, 219,801 cells, every net routed, no DRC fault, routed netlist proved equal to the RTL | `make pnr` on commit 751f4d6 |
-| layout of the AXI arbiter ndp_axi_arb, the only logic of `ndp_top` outside the units, slow and fast corners | setup +562.3 / +724.7 ps, hold +30.7 / +8.2 ps, 26,135 cells, every net routed, no DRC fault, routed netlist proved equal to the RTL | `make pnr` on commit af30150 |
-| layout of ndp_scan (small build), slow and fast corners | not closed: every net routed with no DRC fault and the routed netlist proved equal, but setup -67.0 / +48.1 ps (-8.3 ps on a register path, the rest on port paths) and hold -530.8 / -612.4 ps (-64.0 ps on a register path at the fast corner); the DFA loop meets setup by 6.8 ps | `make pnr` on commit bf9d4e2 |
-| layout of ndp_pbuf (small), ndp_regs and ndp_act (large), ndp_pbuf and ndp_act on their RTL before 32c124f | not closed: the router ends with 17,300, 23,204 and 20,870 faults at the RAM macros' pin edges; on the global routes setup +84.5, -0.3 (a port-to-port path) and +46.6 ps and hold down to -142.7 ps (ndp_pbuf, fast corner); routed netlists proved equal to the RTL | `make pnr` on commit bf9d4e2 (ndp_pbuf, ndp_regs) and 30f6572 (ndp_act) |
-| layout of ndp_flow (large build) | not closed: setup -1,500 ps after detailed placement and a shortest clock period of 2,676 ps after clock tree synthesis (-1,711 and 2,688 ps before the end table, at 9cf95fb); run to the end, the router leaves 73,553 faults and unrouted nets, and the global routes give setup -380.6 ps on register paths and -708.9 ps on the port-to-port path from `now` to `aged_evt`, hold +5.3 / -4.5 ps | `make pnr` on commit 311f2bf |
-| layout of ndp_disp (large build) | not placed: 17,783 pins against 9,936 places on the top and bottom edges | `make pnr` on commit bf9d4e2 |
+| layout of ndp_tcp, ndp_parse, ndp_act and ndp_regs (large build), ndp_pbuf (small) and the AXI arbiter ndp_axi_arb (the only logic of `ndp_top` outside the units), slow and fast corners | all six pass: every net routed, no DRC fault, routed netlists proved equal to the RTL; worst setup +488.2 ps (WC, ndp_act), worst hold +5.2 ps (BC, ndp_tcp); figures of each unit in `syn/README.rst` | `make pnr` on commit e856d25 |
+| layout of ndp_scan (small build), slow and fast corners | not closed: on 61d1cb6 every net routed with no DRC fault and proved equal, queue head +464.2 ps, but the DFA loop -761.9 ps and port paths down to -577.4 ps setup and -348.1 ps hold; on e856d25 hold met and the DFA loop missed by 46.9 ps on the global-route estimate, then global routing failed on congestion between the row macro columns | `make pnr` on commits 61d1cb6 and e856d25 |
+| layout of ndp_flow (large build) | not closed: run to the end, the router leaves 73,553 faults and unrouted nets, global routes give setup -708.9 ps (`make pnr` on 311f2bf); on ac371ff its global routes give setup -415.0 ps and hold -251.1 ps (a port-to-port path), before the register-file blockage and the corner modes | `make pnr` steps on commits 311f2bf and ac371ff |
+| layout of ndp_disp (large build) | not closed: pins placed on every edge, but the run to global routing failed hold on 59,681 ends (one latency range over both corners) and global routing on congestion; not run with the corner modes | the flow's stages to global routing on the settings of f2e7810 |
 | synthesized netlist of the small build in the simulator, from X | every valid, ready and irq output known in the 500 cycles after reset; `test_flow.HandshakeAlertCloseTest` passes | `make gate-sim` on commit 3979653 |
-| large build at 400 MHz, slow corner, by the synthesis layout estimate | met with 71 ps to spare, 1,331,879 cells, 2.64 mm2 with RAM macros; with ideal clocks and unbuffered nets five units still miss (worst -680 ps, ndp_flow) | `make synth` on commit 3979653 |
-| DFA table loop (ideal clocks, unbuffered) | +638 ps | `make synth` on commit 3979653 |
+| large build at 400 MHz, slow corner, by the synthesis layout estimate | met with 2 ps to spare, 1,345,182 cells, 2.64 mm2 with RAM macros; with ideal clocks and unbuffered nets five units still miss (worst -659.5 ps, ndp_flow) | `make synth` on commit e856d25 |
+| DFA table loop (ideal clocks, unbuffered) | +602.2 ps, 14 cells deep | `make synth` on commit e856d25 |
 
-The block is not at release 1.0: the layout of six of its nine blocks (the
-eight units and the AXI arbiter) does not yet meet the 400 MHz targets at both corners with every net routed
-and no DRC fault. `syn/README.rst` gives the layout of each unit, its
-settings and the open problems, and `doc/known_issues.rst` lists what
+The block is not at release 1.0: the layout of three of its nine blocks (the
+eight units and the AXI arbiter), ndp_scan, ndp_flow and ndp_disp, does not
+yet meet the 400 MHz targets at both corners with every net routed and no
+DRC fault, so `make pnr` fails. `syn/README.rst` gives the layout of each
+unit, its settings and the open problems, and `doc/known_issues.rst` lists what
 remains with the best figure of each unit.
 
 ## Builds
@@ -160,6 +158,12 @@ failures, the listed known failure in each build, and printed the mutant
 table's line: 43 rows, 40 killed, 3 proved, 0 waived. The test target used
 1.7 times the processor time of the run on a2d0090 (1,530 s), for the same
 503 tests; the cause is not known (see `doc/known_issues.rst`).
+The two-core run was not repeated on the current RTL, which adds eight
+top-level reset tests (four in each build). On six cores of a loaded
+machine, `.ci/run` on b50a505 took 1,787 s for `make ci`: every target
+passed but formal, whose `formal_disp_owner` ran into its 600 s limit while
+a full synthesis ran beside it (it took 400 s in the run before, on
+e856d25).
 
 `make regress` runs outside CI. It runs the tests listed with their reasons
 in `dv/tests/regress_only.txt`, each on its build, on models without
