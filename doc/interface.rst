@@ -106,6 +106,7 @@ reset, ``rst_n``.
   ``rst_n`` is low), and the far side
   of each interface (MACs, DRAM controller, control master) must
   reset its interface state with it, so no burst stays open across reset.
+  One rising edge with ``rst_n`` low is a whole reset.
 * Reset empties every queue, returns every buffer cell to the free list,
   invalidates the context cache without write-back and clears every
   register to its reset value. The generation and the loaded image are lost,

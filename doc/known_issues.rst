@@ -389,9 +389,6 @@ Timing
 Limits of the specification
 ---------------------------
 
-* The specification gives no shortest reset. The reset tests take one
-  rising edge with ``rst_n`` low as a whole reset, because every valid
-  output must be 0 from that edge on.
 * The per-flow cap check adds the cell adds that a lookup's read missed but
   does not subtract the pin releases that came after the read, so the count
   it checks can be high by the cells of verdicts taken in that time, and a
