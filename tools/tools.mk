@@ -20,14 +20,18 @@ synth_run = $(SYNTH_TOOL) tools/synth.tcl build $(1) $(3) $(2) $(4) > $(3)/synth
   $(PYTHON) tools/synth_units.py $(3)/synth.log > $(3)/units.txt
 
 # SIMULATOR CHECK RUN
-# One top-level test on Poppy with every bound checker, outside CI. Poppy
+# One top-level test on Poppy with every bound checker, by hand or from the
+# SVA runs of make formal. Poppy
 # exits 0 when a cocotb test fails, so the script reads the results file and
 # the simulator's own status (an assertion failure exits 1).
 SIM_CHECK_BUILD ?= small
 SIM_CHECK_TEST  ?= test_flow.HandshakeAlertCloseTest
 
 sim-check:
-	bash tools/sim_check.sh $(SIM_CHECK_BUILD) $(SIM_CHECK_TEST) $(BUILD_DIR)/sim-check
+	$(call sim_check_run,$(SIM_CHECK_BUILD),$(SIM_CHECK_TEST),$(BUILD_DIR)/sim-check)
+
+# sim_check_run(build, MODULE.TEST, output folder)
+sim_check_run = bash tools/sim_check.sh $(1) $(2) $(3)
 
 # LAYOUT AND EQUIVALENCE
 # pnr_unit.sh synthesizes one unit with gatesyn (--same-polarity, --stages),
