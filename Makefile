@@ -107,6 +107,13 @@ mutants:
 FORMAL_PROOFS := $(basename $(notdir $(wildcard dv/formal/*.sby)))
 FORMAL_LIMIT  ?= 600
 
+# SVA runs on the simulator of tools/: the start-up test that exercises the
+# proofs' properties, and every reset of one clock edge in both builds.
+SVA_RESET_TESTS := $(shell sed -n 's/^class \(ResetOneCycle[A-Za-z0-9]*Test\).*/\1/p' \
+                     dv/tests/test_reset.py)
+SVA_RUNS := small-$(SIM_CHECK_TEST) \
+            $(foreach build,$(BUILDS),$(addprefix $(build)-test_reset.,$(SVA_RESET_TESTS)))
+
 formal_kind = awk '/^mode /{mode=$$2} /^depth /{depth=$$2} /^abc pdr/{pdr=1} \
   END {if (depth == "") depth = 20; \
        if (mode == "bmc") print "bounded to depth " depth; \
@@ -122,23 +129,27 @@ formal-report:
 	  formal-proofs; status=$$?; \
 	passed=$$(cat $(BUILD_DIR)/formal/*.line 2>/dev/null | grep -c ': PASS'); \
 	echo "---- formal proofs"; cat $(BUILD_DIR)/formal/*.line 2>/dev/null; \
-	echo "$$passed passed, $$(( $(words $(FORMAL_PROOFS)) + 1 - passed )) failed"; \
-	[ $$status -eq 0 ] && [ $$passed -eq $$(( $(words $(FORMAL_PROOFS)) + 1 )) ]
+	echo "$$passed passed, $$(( $(words $(FORMAL_PROOFS) $(SVA_RUNS)) - passed )) failed"; \
+	[ $$status -eq 0 ] && [ $$passed -eq $(words $(FORMAL_PROOFS) $(SVA_RUNS)) ]
 
 formal-proofs:
 	@rm -rf $(BUILD_DIR)/formal
 	@mkdir -p $(BUILD_DIR)/formal
 	+@$(MAKE) --no-print-directory -k $(addprefix formal-run-,$(FORMAL_PROOFS)) formal-sva
 
-# The same properties as concurrent SVA, on the simulator of tools/, in one
-# top-level test with every bound checker.
-formal-sva:
-	@start=$$(date +%s); \
-	$(MAKE) --no-print-directory sim-check > $(BUILD_DIR)/formal/sva.log 2>&1; status=$$?; \
-	if [ $$status -eq 0 ] && grep -q '^1 passed, 0 failed' $(BUILD_DIR)/formal/sva.log; then result=PASS; \
+# The same properties as concurrent SVA, on the simulator of tools/, with
+# every bound checker, one top-level test per run (BUILD-MODULE.TEST).
+formal-sva: $(addprefix formal-sva-,$(SVA_RUNS))
+
+formal-sva-%:
+	@start=$$(date +%s); mkdir -p $(BUILD_DIR)/formal; \
+	build=$(firstword $(subst -, ,$*)); test=$(patsubst $(firstword $(subst -, ,$*))-%,%,$*); \
+	$(call sim_check_run,$$build,$$test,$(BUILD_DIR)/formal/sva-$*) \
+	  > $(BUILD_DIR)/formal/sva-$*.log 2>&1; status=$$?; \
+	if [ $$status -eq 0 ] && grep -q '^1 passed, 0 failed' $(BUILD_DIR)/formal/sva-$*.log; then result=PASS; \
 	else result=FAIL; status=1; fi; \
-	echo "sva on $(SIM_CHECK_TEST): $$result, $$(( $$(date +%s) - start )) s" \
-	  | tee $(BUILD_DIR)/formal/sva.line; \
+	echo "sva on $$build $$test: $$result, $$(( $$(date +%s) - start )) s" \
+	  | tee $(BUILD_DIR)/formal/sva-$*.line; \
 	exit $$status
 
 formal-run-%:

@@ -1590,9 +1590,18 @@ build on the simulator named in ``tools/README.rst`` with every bound
 checker, and reads the results file, since a failed test does not change
 that simulator's exit status. ``make formal`` runs it as one more line
 beside the proofs (about 50 s), so the SVA of every proof runs there as well
-as in Verilator. The FIFO checker's count step is checked from the second
-clock edge after reset, because a reset released at a clock edge leaves that
-edge's sampled values from reset on that simulator.
+as in Verilator, and also runs every ``test_reset.ResetOneCycle*`` test in
+both builds, one line each.
+
+On that simulator the testbench's release of ``rst_n`` right after the one
+edge of a one-edge reset lands before the assertions of that edge are
+evaluated, so the ``disable iff`` of a checker does not cover an attempt
+that starts at the reset edge, while Verilator's does. The checkers
+therefore gate every property that compares two clock edges on a sampled
+``rst_n`` (``rst_n`` in the antecedent of a ``|=>``, ``$past(rst_n)`` before
+a ``$past``, ``$changed``, ``$stable``, ``$rose`` or ``$fell``), so no sample
+of a reset edge is judged against one taken after the reset on either
+simulator.
 
 Mutants
 -------

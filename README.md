@@ -204,4 +204,5 @@ the large build, `make pnr` the layout of each unit with its timing at both
 corners and the equivalence of its routed netlist (`make pnr UNITS=ndp_tcp`
 for one), `make gate-sim` the netlist simulation of the small build, and
 `make sim-check` one top-level test on the simulator of `tools/`. All but the
-last run outside CI; `make sim-check` runs within `make formal`.
+last run outside CI. `make formal` runs that test and every reset test of one
+clock edge, in both builds, on the same simulator with every bound checker.
