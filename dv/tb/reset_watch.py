@@ -99,6 +99,7 @@ class ResetWatch:
         dut = self.dut
         while True:
             await FallingEdge(dut.clk)
+            await ReadOnly()
             sampled_low = self.level_before(get_sim_time("ps") - CLOCK_PS // 2) == 0
             if level(dut, "rst_n") == 0:
                 self._readies("while rst_n is low")
