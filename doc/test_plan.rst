@@ -78,6 +78,18 @@ Top-level tests
      - a reset of one edge with every port busy as in
        ``ResetBusyPortsTest``, and the write of ``ResetOneCycleIdleTest`` in
        cycle 1
+   * - ``test_reset.ResetOneCycleMissTest``
+     - four resets of one edge, each with ``rst_n`` falling in the middle of
+       the cycle in which the flow table is at a chosen point of a miss: a
+       DRAM read address waiting for its ready, the decoded last beat of a
+       record read, the install of an open miss, and a record read answered
+       with SLVERR. Forty flows on four cache sets keep the table missing,
+       with DRAM channels ready 40% of the time. After each reset come the
+       checks of ``ResetOneCycleIdleTest``, bring-up and checked traffic
+   * - ``test_reset.ResetOneCycleFlowOutputTest``
+     - the same for three points at which a flow table output waits for its
+       ready: a lookup result, a write-back address and a write-back data
+       beat
    * - ``test_startup.LoadErrorResponseTest``
      - SLVERR on the image header and on a transition row, both before the
        pause: load error, its interrupt, no table write after the header

@@ -396,3 +396,120 @@ class ResetOneCycleTest(ResetBusyTest):
     reset_cycles = 1
     first_access = "write"
     seed = 37
+
+
+# ONE-EDGE RESET IN THE FLOW TABLE
+
+from tb.dram import Fault
+from tb.env import RECORD_BASE
+
+
+def high(signal, bit=0):
+    """A bit that reads as a known 1."""
+    text = str(signal.value)
+    return text[len(text) - 1 - bit] == "1"
+
+
+def known(signal):
+    text = str(signal.value)
+    return int(text, 2) if set(text) <= {"0", "1"} else None
+
+
+def install_walks(checker):
+    mshr = known(checker.install_mshr)
+    return high(checker.install_take) and mshr is not None and high(checker.miss_open, mshr)
+
+
+# moment name: the flow checker's signals that hold in the cycle before the reset edge
+FLOW_MOMENTS = {
+    "DRAM read address held": lambda chk: high(chk.arvalid) and not high(chk.arready),
+    "record read done": lambda chk: high(chk.miss_rec_done),
+    "install of an open miss": install_walks,
+    "DRAM read error": lambda chk: high(chk.read_error),
+    "lookup result held": lambda chk: high(chk.lookup_valid) and not high(chk.lookup_ready),
+    "write-back address held": lambda chk: high(chk.awvalid) and not high(chk.awready),
+    "write-back data held": lambda chk: high(chk.wvalid) and not high(chk.wready),
+}
+
+
+class ResetFlowMomentTest(ResetTest):
+    """Crowded cache sets keep the flow table missing and writing back. For each moment, rst_n
+    falls in the middle of the cycle in which the flow checker sees it, so the next rising edge
+    is the only one sampled low, then the release checks, bring-up and checked traffic."""
+
+    reset_cycles = 1
+    first_access = "write"
+    bucket_log2 = 12
+    watchdog_cycles = 1500000
+    seed = 43
+    moments = ()
+    moment_cycles = 40000
+    dram_ready_at = {"DRAM read address held": 0.1}   # the small build seldom fills the AR slice
+
+    def flow_traffic(self, rng, warm):
+        crowd = crowded_sets(CACHE_SETS, 4, 10, per_bucket=3)
+        connections = aimed(self.bench.model, 40, crowd, rng)
+        traffic = []
+        for connection in connections:
+            traffic += connection.handshake()
+        for _ in range(3):
+            for connection in connections:
+                traffic.append((connection.data(0, bytes(rng.randrange(200, 1400))), 0))
+                other = rng.choice(warm)
+                traffic.append((other.data(0, b"attack " + bytes(rng.randrange(600, 1400))), 0))
+        return traffic
+
+    async def reset_at(self, moment, index):
+        bench = self.bench
+        dut = cocotb.top
+        checker = dut.u_flow.u_flow_chk
+        reached = FLOW_MOMENTS[moment]
+        if moment == "DRAM read error":
+            records = range(RECORD_BASE, RECORD_BASE + (512 << self.bucket_log2))
+            bench.dram.read_if.faults.append(Fault(lambda ident, address, beats:
+                                                   address in records))
+        for cycle in range(self.moment_cycles):
+            await FallingEdge(dut.clk)
+            if reached(checker):
+                self.logger.info(f"{moment} after {cycle} cycles of traffic")
+                await self.reset_now(f"10.80.{index}.1")
+                return
+        raise TestFailure(f"the flow table never reached the moment {moment!r} in "
+                          f"{self.moment_cycles} cycles")
+
+    async def body(self):
+        bench = self.bench
+        rng = random.Random(self.seed)
+        for index, moment in enumerate(self.moments):
+            warm = aimed(bench.model, 8, distinct_sets(CACHE_SETS), rng, net=20 + index)
+            for connection in warm:
+                await self.send(connection.handshake())
+            await self.drain()
+            bench.dram.backpressure(self.dram_ready_at.get(moment, 0.4))
+            bench.sink_backpressure(0.3)
+            await self.send(self.flow_traffic(rng, warm))
+            await self.reset_at(moment, index)
+            await self.check_release()
+            await self.bring_up_offered()
+            bench.rx_gaps(self.rx_valid)
+            bench.sink_backpressure(self.tx_ready)
+            bench.dram.backpressure(self.dram_ready)
+            await self.finish_connection()
+
+
+@pyuvm.test()
+class ResetOneCycleMissTest(ResetFlowMomentTest):
+    """One-edge resets with a miss walk of the flow table in flight: a DRAM read address waiting
+    for its ready, the decoded last beat of a record read, the install of an open miss and a
+    record read answered with an error."""
+
+    moments = ("DRAM read address held", "record read done", "install of an open miss",
+               "DRAM read error")
+
+
+@pyuvm.test()
+class ResetOneCycleFlowOutputTest(ResetFlowMomentTest):
+    """One-edge resets with a flow table output waiting for its ready: a lookup result, a
+    write-back address and a write-back data beat."""
+
+    moments = ("lookup result held", "write-back address held", "write-back data held")
