@@ -171,6 +171,9 @@ module ndp_flow_chk
 );
 
   // START-UP GUARD
+  // Properties that look back one edge are gated on $past(rst_n), and those
+  // that look ahead on the sampled rst_n, so a one-edge reset is never judged
+  // against the edge after it.
   logic reset_seen;
 
   ndp_chk_start u_start (
@@ -315,7 +318,7 @@ module ndp_flow_chk
   // an MSHR whose read failed walks its packets out next
   a_error_walks :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
-    read_error |=> mshr_walk[$past(
+    rst_n && read_error |=> mshr_walk[$past(
       read_error_idx
   )]);
 
@@ -351,7 +354,9 @@ module ndp_flow_chk
 
   // stage 2 sees every tag, valid and dirty update of the cycles before
   a_tags_fresh :
-  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) tag_read && $past(
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) $past(
+      rst_n
+  ) && tag_read && $past(
       tag_we
   ) && $past(
       stage2_set
@@ -410,11 +415,16 @@ module ndp_flow_chk
 
   a_free_port :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
-    free_decided |=> free_valid && free_entry == $past(swept_entry));
+    rst_n && free_decided |=> free_valid && free_entry == $past(
+      swept_entry
+  ));
 
   a_free_pulse :
-  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
-    free_valid |-> $past(free_decided));
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) $past(
+      rst_n
+  ) && free_valid |-> $past(
+      free_decided
+  ));
 
   // the first byte written for a mark is never that of a cached way
   logic mark_cached;
@@ -448,7 +458,7 @@ module ndp_flow_chk
   // a bucket copy raced by a write-back of its bucket is read again
   a_raced_read_dropped :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
-    res_valid && read_raced[res_idx] |=> !mshr_moving[$past(
+    rst_n && res_valid && read_raced[res_idx] |=> !mshr_moving[$past(
       res_idx
   )]);
 
@@ -528,7 +538,7 @@ module ndp_flow_chk
   // RESULT CHANNEL
   a_lookup_hold :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
-    lookup_valid && !lookup_ready |=> lookup_valid && $stable(
+    rst_n && lookup_valid && !lookup_ready |=> lookup_valid && $stable(
       lookup_data
   ));
 
@@ -543,19 +553,19 @@ module ndp_flow_chk
 
   a_ar_hold :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
-    arvalid && !arready |=> arvalid && $stable(
+    rst_n && arvalid && !arready |=> arvalid && $stable(
       arid
   ));
 
   a_aw_hold :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
-    awvalid && !awready |=> awvalid && $stable(
+    rst_n && awvalid && !awready |=> awvalid && $stable(
       awid
   ));
 
   a_w_hold :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
-    wvalid && !wready |=> wvalid && $stable(
+    rst_n && wvalid && !wready |=> wvalid && $stable(
       {wlast, wstrb}
   ));
 
@@ -778,12 +788,16 @@ module ndp_flow_chk
 
   a_miss_install :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
-    miss_rec_done |=> miss_inst_req[$past(miss_done_idx)]);
+    rst_n && miss_rec_done |=> miss_inst_req[$past(
+      miss_done_idx
+  )]);
 
   a_miss_walk :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
-    miss_open[miss_tags.install_mshr] && miss_tags.install_done && miss_tags.install_ok
-    |=> mshr_walk[$past(miss_tags.install_mshr)]);
+    rst_n && miss_open[miss_tags.install_mshr] && miss_tags.install_done &&
+    miss_tags.install_ok |=> mshr_walk[$past(
+      miss_tags.install_mshr
+  )]);
 
   a_miss_done :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) miss_late == '0);
