@@ -78,6 +78,21 @@ Top-level tests
      - a reset of one edge with every port busy as in
        ``ResetBusyPortsTest``, and the write of ``ResetOneCycleIdleTest`` in
        cycle 1
+   * - ``test_reset.ResetOneCycleBufferFullTest``
+     - a reset of one edge with egress stopped and the packet buffer full of
+       1,400-byte segments of sixteen flows waiting for their scan, so the
+       parser holds a buffer write at the reset edge. The ingress source
+       holds a beat against the closed ``s_axis_rx_tready`` up to that edge
+       and drops it after, as a source with a synchronous reset does. Then the
+       checks of ``ResetOneCycleIdleTest`` and checked traffic on eight of the
+       flows
+   * - ``test_reset.ResetOneCycleResultsHeldTest``
+     - a reset of one edge with egress and DRAM stopped, after SYNs of new
+       flows have filled the misses of the flow table and UDP frames have
+       followed, so the parser holds a descriptor and a frame command at the
+       reset edge and the ingress source a beat as in
+       ``ResetOneCycleBufferFullTest``. Then the checks of
+       ``ResetOneCycleIdleTest`` and checked traffic on eight of the flows
    * - ``test_startup.LoadErrorResponseTest``
      - SLVERR on the image header and on a transition row, both before the
        pause: load error, its interrupt, no table write after the header

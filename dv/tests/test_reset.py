@@ -396,3 +396,169 @@ class ResetOneCycleTest(ResetBusyTest):
     reset_cycles = 1
     first_access = "write"
     seed = 37
+
+
+# RESET WITH THE INGRESS PATH BACKED UP
+
+def high(signal):
+    return str(signal.value) == "1"
+
+
+class IngressHolds:
+    """Words the ingress path holds toward the next unit, read once an edge has settled."""
+
+    NAMES = ("ingress beat", "packet buffer write", "descriptor", "frame command")
+
+    def __init__(self, dut):
+        self.dut = dut
+        self.cycles = dict.fromkeys(self.NAMES, 0)
+
+    def sample(self):
+        dut = self.dut
+        parse = dut.u_parse
+        write = (high(parse.head_valid) and not high(parse.discard) and high(parse.credit_ok)
+                 and not high(parse.take))
+        states = {
+            "ingress beat": high(dut.s_axis_rx_tvalid) and not high(dut.s_axis_rx_tready),
+            "packet buffer write": write,
+            "descriptor": high(parse.u_desc_fifo.out_valid) and not high(parse.u_desc_fifo.pop),
+            "frame command": high(parse.u_cmd_fifo.out_valid) and not high(parse.u_cmd_fifo.pop),
+        }
+        for name, state in states.items():
+            self.cycles[name] += state
+        return states
+
+    async def wait(self, wanted, cycles):
+        """True at the first edge after which every wanted word is held."""
+        for _ in range(cycles):
+            await RisingEdge(self.dut.clk)
+            await cocotb.triggers.ReadOnly()
+            states = self.sample()
+            if all(states[name] for name in wanted):
+                return True
+        return False
+
+    def __str__(self):
+        return ", ".join(f"{name} held {cycles} cycles" for name, cycles in self.cycles.items())
+
+
+class ResetBackedUpTest(ResetTest):
+    """Egress stopped until the ingress path holds the wanted words, then rst_n low at one
+    rising edge. The ingress source holds its beat through the reset edge, as a source with a
+    synchronous reset does."""
+
+    reset_cycles = 1
+    first_access = "write"
+    wanted = IngressHolds.NAMES
+    seed = 41
+
+    async def back_up(self, holds, rng):
+        raise NotImplementedError
+
+    async def body(self):
+        bench = self.bench
+        dut = cocotb.top
+        rng = random.Random(self.seed)
+
+        holds = IngressHolds(dut)
+        self.connections = []
+        await self.back_up(holds, rng)
+        found = await holds.wait(self.wanted, 60000)
+        self.logger.info(f"at reset: {holds}")
+        if not found:
+            raise TestFailure(f"the ingress path never held {', '.join(self.wanted)} at once: "
+                              f"{holds}")
+
+        # The reset edge samples the state read above.
+        self.held_beat = {name: getattr(dut, f"s_axis_rx_{name}").value
+                          for name in ("tdata", "tkeep", "tlast", "tuser")}
+        await Timer(1, unit="ps")
+        holding = cocotb.start_soon(self.hold_ingress_beat())
+        await self.reset_now("10.80.254.1")
+        await holding
+
+        await self.check_release()
+        await self.bring_up_offered()
+        bench.rx_gaps(self.rx_valid)
+        bench.sink_backpressure(self.tx_ready)
+        bench.dram.backpressure(self.dram_ready)
+        await self.finish_connection()
+        for connection in self.connections[:8]:
+            connection.seq = [rng.getrandbits(32), rng.getrandbits(32)]
+            await self.send(connection.handshake() + [(connection.data(0, b"attack after reset"), 0)]
+                            + connection.close())
+
+    def stop_egress(self):
+        stopped = iter(lambda: True, None)
+        set_pauses(self.bench.tx, stopped)
+        set_pauses(self.bench.alert, stopped)
+        self.bench.rx_gaps(1.0)
+
+    async def hold_ingress_beat(self):
+        """The bench's source drops tvalid as rst_n falls, so the beat it held is driven again
+        until the reset edge and dropped after it."""
+        dut = cocotb.top
+        await Timer(50, unit="ps")
+        dut.s_axis_rx_tvalid.value = 1
+        for name, value in self.held_beat.items():
+            getattr(dut, f"s_axis_rx_{name}").value = value
+        await RisingEdge(dut.clk)
+        dut.s_axis_rx_tvalid.value = 0
+        for name in self.held_beat:
+            getattr(dut, f"s_axis_rx_{name}").value = 0
+
+
+@pyuvm.test()
+class ResetOneCycleBufferFullTest(ResetBackedUpTest):
+    """rst_n low at one rising edge with egress stopped and the packet buffer full of segments
+    waiting for their scan, so the parser holds a buffer write and the ingress source a beat,
+    then the write of ResetOneCycleIdleTest in cycle 1, bring-up and checked traffic."""
+
+    wanted = ("ingress beat", "packet buffer write")
+
+    async def back_up(self, holds, rng):
+        # Sixteen flows keep each below its cell limit while their segments fill every cell.
+        self.connections = aimed(self.bench.model, 16, distinct_sets(CACHE_SETS), rng, net=80)
+        for connection in self.connections:
+            await self.send(connection.handshake())
+        await self.drain()
+        self.stop_egress()
+        traffic = []
+        for _ in range(CELLS // 96 + 1):
+            for connection in self.connections:
+                traffic.append((connection.data(0, bytes(1400)), 0))
+        await self.send(traffic)
+
+
+@pyuvm.test()
+class ResetOneCycleResultsHeldTest(ResetBackedUpTest):
+    """rst_n low at one rising edge with egress and DRAM stopped, so the parser holds a
+    descriptor toward the flow table, a frame command toward the dispatcher and the ingress
+    source a beat, then the write of ResetOneCycleIdleTest in cycle 1, bring-up and checked
+    traffic."""
+
+    wanted = ("ingress beat", "descriptor", "frame command")
+
+    async def back_up(self, holds, rng):
+        self.stop_egress()
+        self.bench.dram.backpressure(0.0)
+        connections = [Connection(f"10.80.{index >> 8}.{index & 0xFF}", "10.80.255.1",
+                                  rng.randrange(1024, 65536), 80, ingress=(2, 3))
+                       for index in range(CELLS // 4)]
+        self.connections = connections
+
+        # SYNs of new flows, a few at a time, until misses stop the flow table, so that the
+        # result credits are not all spent on descriptors before any command is queued.
+        sent = 0
+        while not await holds.wait(("descriptor",), 200):
+            if sent == len(connections):
+                raise TestFailure(f"the flow table took every descriptor: {holds}")
+            await Timer(1, unit="ps")
+            await self.send([(connection.syn(), 2) for connection in connections[sent:sent + 4]])
+            sent += 4
+        self.logger.info(f"flow table stopped after {sent} SYNs")
+        await Timer(1, unit="ps")
+        traffic = []
+        for connection in connections[sent:]:
+            traffic += [(udp_frame(port=4), 4), (connection.syn(), 2)]
+        await self.send(traffic)
