@@ -19,12 +19,15 @@ module ndp_chk_hs #(
   );
 
   // HOLD UNTIL TAKEN
+  // The sampled rst_n keeps an attempt from starting at a reset edge, where
+  // the disable can already see the testbench release rst_n.
   a_valid_hold :
-  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) valid && !ready |=> valid);
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+    rst_n && valid && !ready |=> valid);
 
   a_data_stable :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
-    valid && !ready |=> $stable(data));
+    rst_n && valid && !ready |=> $stable(data));
 
   // KNOWN CONTROL
   a_valid_known :

@@ -48,16 +48,18 @@ module ndp_common_chk #(
     $past(rst_n) |-> count == $past(count) + COUNT_W'($past(push)) - COUNT_W'($past(pop)));
 
   // HEAD HELD UNTIL TAKEN
+  // The sampled rst_n keeps an attempt from starting at a reset edge, where
+  // the disable can already see the testbench release rst_n.
   a_out_hold :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
-    out_valid && !out_ready |=> out_valid && $stable(
+    rst_n && out_valid && !out_ready |=> out_valid && $stable(
       out_data
   ));
 
   // SOURCE HOLDS ITS WORD
   a_in_hold :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
-    in_valid && !in_ready |=> in_valid && $stable(
+    rst_n && in_valid && !in_ready |=> in_valid && $stable(
       in_data
   ));
 

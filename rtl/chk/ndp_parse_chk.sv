@@ -60,6 +60,9 @@ module ndp_parse_chk
 
   default disable iff (!rst_n || !reset_seen);
 
+  // The hold rules start only at an edge that samples rst_n high, because at a
+  // reset edge the disable can already see the testbench release rst_n.
+
   // INGRESS STREAM
   a_rx_keep_full :
   assert property (rx_tvalid && !rx_tlast |-> &rx_tkeep);
@@ -68,11 +71,11 @@ module ndp_parse_chk
   assert property (rx_tvalid && rx_tlast |-> rx_tkeep != '0 && (rx_tkeep & (rx_tkeep + 1'b1)) == '0);
 
   a_rx_hold :
-  assert property (rx_tvalid && !rx_tready |=> rx_tvalid);
+  assert property (rst_n && rx_tvalid && !rx_tready |=> rx_tvalid);
 
   // PACKET BUFFER WRITE
   a_pbuf_hold :
-  assert property (pbuf_valid && !pbuf_ready |=> pbuf_valid && $stable(
+  assert property (rst_n && pbuf_valid && !pbuf_ready |=> pbuf_valid && $stable(
       pbuf_data
   ) && $stable(
       pbuf_last
@@ -83,18 +86,19 @@ module ndp_parse_chk
   a_pbuf_bytes :
   assert property (pbuf_valid && pbuf_last |-> pbuf_bytes >= 7'd1 && pbuf_bytes <= 7'd64);
 
+  // The edge before must be out of reset, so the first edge after one is not judged.
   a_pbuf_done_follows_last :
-  assert property (pbuf_done |-> $past(pbuf_valid && pbuf_ready && pbuf_last));
+  assert property ($past(rst_n) && pbuf_done |-> $past(pbuf_valid && pbuf_ready && pbuf_last));
 
   a_pbuf_done_in_time :
   assert property (frame_end && !frame_cut |-> pbuf_done);
 
   // RESULTS
   a_desc_hold :
-  assert property (desc_valid && !desc_ready |=> desc_valid && $stable(desc_data));
+  assert property (rst_n && desc_valid && !desc_ready |=> desc_valid && $stable(desc_data));
 
   a_cmd_hold :
-  assert property (cmd_valid && !cmd_ready |=> cmd_valid && $stable(cmd_data));
+  assert property (rst_n && cmd_valid && !cmd_ready |=> cmd_valid && $stable(cmd_data));
 
   a_desc_key_canonical :
   assert property (desc_valid |-> {desc_data.key.addr_lo, desc_data.key.port_lo} <=

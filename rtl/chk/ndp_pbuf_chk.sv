@@ -179,9 +179,11 @@ module ndp_pbuf_chk
   a_ready_in_reset :
   assert property (@(posedge clk) !rst_n ##1 !rst_n |-> !wr_ready && !free_ready);
 
+  // The sampled rst_n keeps an attempt from starting at a reset edge, where
+  // the disable can already see the testbench release rst_n.
   a_free_hold :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
-    free_valid && !free_ready |=> free_valid && $stable(
+    rst_n && free_valid && !free_ready |=> free_valid && $stable(
       free_handle
   ));
 
