@@ -78,6 +78,14 @@ Top-level tests
      - a reset of one edge with every port busy as in
        ``ResetBusyPortsTest``, and the write of ``ResetOneCycleIdleTest`` in
        cycle 1
+   * - ``test_reset.ResetOneCycleHoldOpenTest``
+     - a reset of one edge in the update cycle of a held segment that opens a
+       direction of the out-of-order table, then the checks of
+       ``ResetOneCycleIdleTest`` and two segments held and released on a new
+       connection
+   * - ``test_reset.ResetOneCycleReleaseTest``
+     - the same with the reset at the edge at which the first of two held
+       segments is released, the second one still held
    * - ``test_startup.LoadErrorResponseTest``
      - SLVERR on the image header and on a transition row, both before the
        pause: load error, its interrupt, no table write after the header

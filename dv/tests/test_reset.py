@@ -396,3 +396,100 @@ class ResetOneCycleTest(ResetBusyTest):
     reset_cycles = 1
     first_access = "write"
     seed = 37
+
+
+# ONE-EDGE RESET IN THE OUT-OF-ORDER TABLE
+
+def table_level(signal):
+    text = str(signal.value)
+    return int(text, 2) if all(bit in "01" for bit in text) else 0
+
+
+class OooResetTest(ResetTest):
+    """One-edge reset taken in the cycle in which the out-of-order table shows the state that
+    reset_moment() looks for, then the checks of ResetOneCycleIdleTest and two segments held
+    and released on a new connection."""
+
+    reset_cycles = 1
+    first_access = "write"
+    search_cycles = 20000
+
+    def reset_moment(self, table):
+        raise NotImplementedError
+
+    async def reset_at_moment(self, client_address):
+        dut = cocotb.top
+        table = dut.u_disp.u_ooo
+        for _ in range(self.search_cycles):
+            await RisingEdge(dut.clk)
+            await Timer(100, unit="ps")
+            if self.reset_moment(table):
+                break
+        else:
+            raise TestFailure(f"the out-of-order table never reached the state for the reset in "
+                              f"{self.search_cycles} cycles")
+        self.logger.info(f"reset at cycle {self.bench.cycle} with directions "
+                         f"{table_level(table.dir_valid):#x} valid")
+        await self.reset_now(client_address)
+
+    async def gapped_segments(self, connection, count):
+        """Opens the connection and builds a gap filler and the count segments behind it."""
+        await self.send(connection.handshake())
+        await self.drain()
+        payloads = (b"gap before the held segments ", b"first held ", b"second held ")
+        return [(connection.data(0, payload), connection.port_of(0))
+                for payload in payloads[:count + 1]]
+
+    async def held_after_reset(self):
+        connection = Connection("10.79.2.1", "10.79.2.2", 41200, 80)
+        segments = await self.gapped_segments(connection, 2)
+        await self.send(segments[1:])
+        await ClockCycles(cocotb.top.clk, 200)
+        await self.send(segments[:1])
+        await ClockCycles(cocotb.top.clk, 300)
+        await self.send([(connection.ack(1), connection.port_of(1))] + connection.close())
+
+    async def after_reset(self):
+        await self.check_release()
+        await self.bring_up_offered()
+        self.bench.rx_gaps(self.rx_valid)
+        self.bench.sink_backpressure(self.tx_ready)
+        self.bench.dram.backpressure(self.dram_ready)
+        await self.finish_connection()
+        await self.held_after_reset()
+
+
+@pyuvm.test()
+class ResetOneCycleHoldOpenTest(OooResetTest):
+    """One-edge reset at the update cycle of a held segment that opens a direction of the
+    out-of-order table."""
+
+    def reset_moment(self, table):
+        return table_level(table.upd_opens) != 0
+
+    async def body(self):
+        connection = Connection("10.79.1.1", "10.79.1.2", 41100, 80)
+        segments = await self.gapped_segments(connection, 1)
+        watch = cocotb.start_soon(self.reset_at_moment("10.79.1.3"))
+        await self.send(segments[1:])
+        await watch
+        await self.after_reset()
+
+
+@pyuvm.test()
+class ResetOneCycleReleaseTest(OooResetTest):
+    """One-edge reset at the edge at which the first of two held segments is released, with
+    the second one still held."""
+
+    def reset_moment(self, table):
+        return table_level(table.release_take) == 1 and table_level(table.release_last) == 0
+
+    async def body(self):
+        connection = Connection("10.79.3.1", "10.79.3.2", 41300, 80)
+        segments = await self.gapped_segments(connection, 2)
+        await self.send(segments[1:])
+        await ClockCycles(cocotb.top.clk, 200)
+        watch = cocotb.start_soon(self.reset_at_moment("10.79.3.3"))
+        await self.send(segments[:1])
+        await watch
+        await self.after_reset()
