@@ -251,10 +251,12 @@ module ndp_disp_ooo_chk
   a_update_between :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) !(upd_valid && look_valid));
 
-  // An allocated direction is valid with the tick of its update cycle.
+  // An allocated direction is valid with the tick of its update cycle. The
+  // sampled rst_n keeps an attempt from starting at a reset edge, which the
+  // disable misses when rst_n rises right after that edge.
   a_alloc_stamped :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
-    (upd_opens != '0) |=> ((dir_valid & $past(upd_opens)) == $past(upd_opens)) &&
+    rst_n && (upd_opens != '0) |=> ((dir_valid & $past(upd_opens)) == $past(upd_opens)) &&
     (dir_stamp[$past(onehot_index(64'(upd_opens)))] == $past(now)));
 
   // HOLD-FREE REQUESTS
@@ -276,12 +278,16 @@ module ndp_disp_ooo_chk
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      request_q <= 1'b0;
-      due       <= '0;
-      requested <= '0;
-      due_wait  <= '0;
+      request_q      <= 1'b0;
+      due            <= '0;
+      requested      <= '0;
+      due_wait       <= '0;
+      past_freeing   <= '0;
+      past_stoppable <= '0;
     end else begin
-      request_q <= sweep_valid;
+      request_q      <= sweep_valid;
+      past_freeing   <= dir_freeing & dir_valid;
+      past_stoppable <= entry_seen & (requested | due) & ~dir_closed;
       for (int k = 0; k < OOO_DIRS; k++) begin
         if (!dir_valid[k] || entry_seen[k]) begin
           due[k]       <= 1'b0;
@@ -300,8 +306,6 @@ module ndp_disp_ooo_chk
       end
     end
     request_entry_q <= sweep_entry;
-    past_freeing    <= dir_freeing & dir_valid;
-    past_stoppable  <= entry_seen & (requested | due) & ~dir_closed;
   end
 
   always_comb begin
@@ -455,7 +459,7 @@ module ndp_disp_ooo_chk
 
   a_release_leaves :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
-    release_go |=> !release_present &&
+    rst_n && release_go |=> !release_present &&
     (dir_count[release_past_index] == release_past_count - OOO_COUNT_W'(1)));
 
 endmodule
