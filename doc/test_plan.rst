@@ -105,6 +105,14 @@ Top-level tests
        reset edge and the ingress source a beat as in
        ``ResetOneCycleBufferFullTest``. Then the checks of
        ``ResetOneCycleIdleTest`` and checked traffic on eight of the flows
+   * - ``test_reset.ResetOneCycleHoldOpenTest``
+     - a reset of one edge in the update cycle of a held segment that opens a
+       direction of the out-of-order table, then the checks of
+       ``ResetOneCycleIdleTest`` and two segments held and released on a new
+       connection
+   * - ``test_reset.ResetOneCycleReleaseTest``
+     - the same with the reset at the edge at which the first of two held
+       segments is released, the second one still held
    * - ``test_startup.LoadErrorResponseTest``
      - SLVERR on the image header and on a transition row, both before the
        pause: load error, its interrupt, no table write after the header
