@@ -78,6 +78,14 @@ Top-level tests
      - a reset of one edge with every port busy as in
        ``ResetBusyPortsTest``, and the write of ``ResetOneCycleIdleTest`` in
        cycle 1
+   * - ``test_reset.ResetOneCycleLoadTest``
+     - bring-up without an image, then a reset of one edge while a
+       4,096-state image loads, with the engines paused for its rows and a
+       loader read request held on the DRAM port. The checks of
+       ``ResetOneCycleIdleTest`` follow, with bring-up and traffic
+   * - ``test_reset.ResetOneCycleSwapTest``
+     - as ``ResetOneCycleLoadTest``, with the one reset edge at the end of
+       the load, where it samples the swap and the pause request high
    * - ``test_startup.LoadErrorResponseTest``
      - SLVERR on the image header and on a transition row, both before the
        pause: load error, its interrupt, no table write after the header

@@ -1,3 +1,4 @@
+import itertools
 import random
 
 import cocotb
@@ -9,7 +10,8 @@ from cocotbext.axi import AxiStreamFrame
 from model import ndp
 from tb import regs
 from tb.dram import set_pauses
-from tb.env import CACHE_SETS, CELLS, ENGINES, MSHRS, SMALL, FrameItem, NdpTest, TestFailure, new_model
+from tb.env import (CACHE_SETS, CELLS, ENGINES, MSHRS, SMALL, FrameItem, NdpTest, TestFailure, new_model,
+                    stage_full_image)
 from tb.reset_watch import ResetWatch
 from tb.traffic import Connection, aimed, crowded_sets, distinct_sets, udp_frame
 
@@ -396,3 +398,79 @@ class ResetOneCycleTest(ResetBusyTest):
     reset_cycles = 1
     first_access = "write"
     seed = 37
+
+
+# RESET IN AN IMAGE LOAD
+
+class ResetLoadTest(ResetTest):
+    """Bring-up without an image, then a one-edge reset taken while a full-size image loads.
+    No image is loaded before, so the generation and start state are 0 on both sides of the
+    reset."""
+
+    reset_cycles = 1
+    first_access = "write"
+    search_cycles = 40000
+    client_address = "10.80.0.1"
+
+    async def bring_up(self):
+        bench = self.bench
+        await bench.configure(bucket_log2=self.bucket_log2, class_host=self.class_host,
+                              policy=self.policy, ttl_floor=self.ttl_floor)
+        await bench.table_clear()
+
+    def at_reset_point(self, dut):
+        raise NotImplementedError
+
+    async def body(self):
+        bench = self.bench
+        dut = cocotb.top
+        stage_full_image(bench)
+        await bench.write(regs.CMD, regs.CMD_LOAD)
+
+        # The values of a cycle are read just after its rising edge, so a reset asserted
+        # there is sampled by the next edge with exactly these values.
+        for _ in range(self.search_cycles):
+            await RisingEdge(dut.clk)
+            await Timer(1, unit="ps")
+            if self.at_reset_point(dut):
+                break
+        else:
+            raise TestFailure(f"the load never reached the reset point in {self.search_cycles} "
+                              f"cycles")
+        self.logger.info(f"reset point reached in cycle {bench.cycle}")
+        await self.reset_now(self.client_address)
+
+        await self.check_release()
+        await self.bring_up_offered()
+        await self.finish_connection()
+
+
+@pyuvm.test()
+class ResetOneCycleLoadTest(ResetLoadTest):
+    """rst_n low at one rising edge while an image load has the engines paused for its rows
+    and a loader read request waits on the DRAM port, then the checks of ResetOneCycleIdleTest,
+    bring-up and traffic."""
+
+    held = False
+
+    def at_reset_point(self, dut):
+        tab = dut.tab
+        loader = dut.axi_loader
+        paused = int(tab.pause_req.value) and int(tab.paused.value)
+
+        # Once paused, the DRAM model stops taking read requests until the reset.
+        if paused and not self.held:
+            set_pauses(self.bench.dram.read_if.ar_channel, itertools.repeat(True))
+            self.held = True
+        return paused and int(loader.arvalid.value) and not int(loader.arready.value)
+
+
+@pyuvm.test()
+class ResetOneCycleSwapTest(ResetLoadTest):
+    """rst_n low at the rising edge that ends an image load, sampled with the swap and the
+    pause request high, then the checks of ResetOneCycleIdleTest, bring-up and traffic."""
+
+    client_address = "10.81.0.1"
+
+    def at_reset_point(self, dut):
+        return bool(int(dut.tab.swap.value))
