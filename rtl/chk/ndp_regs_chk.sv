@@ -74,14 +74,16 @@ module ndp_regs_chk
   end
 
   // AXI4-LITE RESPONSES
+  // Attempts start only at edges that sample rst_n high. A simulator can
+  // evaluate the reset edge after the testbench has released rst_n, and the
+  // disable alone would then let that edge judge the first edge after reset.
   a_b_hold :
-  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) bvalid && !bready |=> bvalid);
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+    rst_n && bvalid && !bready |=> bvalid);
 
   a_r_hold :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
-    rvalid && !rready |=> rvalid && $stable(
-      rdata
-  ));
+    rst_n && rvalid && !rready |=> rvalid && $stable(rdata));
 
   a_no_accept_in_reset :
   assert property (@(posedge clk) !rst_n |-> !awready && !wready && !arready);
@@ -89,11 +91,7 @@ module ndp_regs_chk
   // LOADER BURSTS
   a_ar_hold :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
-    arvalid && !dram_arready |=> arvalid && $stable(
-      araddr
-  ) && $stable(
-      arlen
-  ));
+    rst_n && arvalid && !dram_arready |=> arvalid && $stable(araddr) && $stable(arlen));
 
   a_ar_page :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
@@ -115,37 +113,26 @@ module ndp_regs_chk
     stage_push |-> stage_count != 11'(STAGE_DEPTH));
 
   // ROWS ONLY WHILE PAUSED
+  // Past values are read only from the second edge after reset, because the
+  // first edge after a one-edge reset sees the values sampled at the reset edge.
   a_row_paused :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
-    tab_wr_valid && (tab_wr_sel == TW_ROW) |-> pause_req && $past(
-      paused
-  ));
+    $past(rst_n) && tab_wr_valid && (tab_wr_sel == TW_ROW) |-> pause_req && $past(paused));
 
   a_swap_paused :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) swap |-> pause_req && paused);
 
   // The pause starts with the staging level reached or the whole image in.
   a_pause_staged :
-  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) $rose(
-      pause_req
-  ) |-> ($past(
-      stage_count
-  ) >= 11'(PAUSE_LEVEL)) || ($past(
-      received
-  ) == $past(
-      limit
-  )));
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+    $past(rst_n) && $rose(pause_req) |->
+        ($past(stage_count) >= 11'(PAUSE_LEVEL)) || ($past(received) == $past(limit)));
 
   // No pause follows an error response seen in or before the cycle that
   // would raise it.
   a_no_pause_after_error :
-  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) $rose(
-      pause_req
-  ) |-> !$past(
-      load_failed
-  ) && !$past(
-      beat_error
-  ));
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+    $past(rst_n) && $rose(pause_req) |-> !$past(load_failed) && !$past(beat_error));
 
   // SCAN HALTED
   a_halt_edge :
@@ -158,18 +145,12 @@ module ndp_regs_chk
   ));
 
   a_halt_set :
-  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) $fell(
-      pause_req
-  ) && $past(
-      beat_error
-  ) |-> scan_halted);
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+    $past(rst_n) && $fell(pause_req) && $past(beat_error) |-> scan_halted);
 
   a_halt_clear :
-  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) $fell(
-      pause_req
-  ) && $past(
-      swap
-  ) |-> !scan_halted);
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+    $past(rst_n) && $fell(pause_req) && $past(swap) |-> !scan_halted);
 
   a_halt_rise_cause :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) $past(
@@ -183,37 +164,31 @@ module ndp_regs_chk
   // LOAD END
   // Busy falls with every requested beat returned and no row left staged.
   a_busy_drained :
-  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) $fell(
-      load_busy
-  ) |-> !arvalid && (received == issued) && !beat_valid && (stage_count == '0));
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+    $past(rst_n) && $fell(load_busy) |->
+        !arvalid && (received == issued) && !beat_valid && (stage_count == '0));
 
   a_end_flags :
-  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) $fell(
-      load_busy
-  ) |-> (load_error ? int_status[INT_LOAD_ERROR] : int_status[INT_LOAD_DONE]));
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+    $past(rst_n) && $fell(load_busy) |->
+        (load_error ? int_status[INT_LOAD_ERROR] : int_status[INT_LOAD_DONE]));
 
   a_done_flag_rise :
-  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) $rose(
-      int_status[INT_LOAD_DONE]
-  ) |-> $fell(
-      load_busy
-  ) && !load_error);
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+    $past(rst_n) && $rose(int_status[INT_LOAD_DONE]) |-> $fell(load_busy) && !load_error);
 
   a_error_flag_rise :
-  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) $rose(
-      int_status[INT_LOAD_ERROR]
-  ) |-> $fell(
-      load_busy
-  ) && load_error);
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+    $past(rst_n) && $rose(int_status[INT_LOAD_ERROR]) |-> $fell(load_busy) && load_error);
 
   a_error_rise :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
-    $rose(load_error) |-> $fell(load_busy));
+    $past(rst_n) && $rose(load_error) |-> $fell(load_busy));
 
   // INTERRUPT LEVEL
   a_irq :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
-    ##1 irq == $past(|(int_status & int_mask)));
+    rst_n |=> irq == $past(|(int_status & int_mask)));
 
 endmodule
 
