@@ -78,6 +78,16 @@ Top-level tests
      - a reset of one edge with every port busy as in
        ``ResetBusyPortsTest``, and the write of ``ResetOneCycleIdleTest`` in
        cycle 1
+   * - ``test_reset.ResetOneCycleLoadHeldTest``
+     - a reset of one edge taken while the dispatcher offers a scan-context
+       load that the record store does not take (forty flows on four crowded
+       cache sets keep fills and stores in its way). ``rst_n`` falls in the
+       middle of the cycle in which the load is seen held, and the load must
+       still be held just before the edge. The checks of
+       ``ResetOneCycleIdleTest`` and checked traffic on eight of the flows
+       follow
+   * - ``test_reset.ResetOneCycleStoreHeldTest``
+     - the same with a scan-context store held behind a fill's write cycle
    * - ``test_startup.LoadErrorResponseTest``
      - SLVERR on the image header and on a transition row, both before the
        pause: load error, its interrupt, no table write after the header

@@ -396,3 +396,96 @@ class ResetOneCycleTest(ResetBusyTest):
     reset_cycles = 1
     first_access = "write"
     seed = 37
+
+
+# RESET WITH A DISPATCHER REQUEST HELD
+
+def high(signal):
+    return str(signal.value) == "1"
+
+
+class ResetHeldTest(ResetTest):
+    """One-edge reset at an edge where the dispatcher offers a request that its channel does not
+    take. rst_n falls in the middle of the cycle once the request is seen held, and the held
+    state is read again just before the reset edge."""
+
+    reset_cycles = 1
+    first_access = "write"
+    bucket_log2 = 12
+    watchdog_cycles = 900000
+    search_cycles = 80000
+
+    def held(self, dut):
+        raise NotImplementedError
+
+    async def held_before_edge(self):
+        await Timer(1000, unit="ps")
+        return self.held(cocotb.top)
+
+    async def body(self):
+        bench = self.bench
+        dut = cocotb.top
+        rng = random.Random(self.seed)
+
+        # misses and fills on four crowded sets
+        crowd = crowded_sets(CACHE_SETS, 4, 10, per_bucket=3)
+        connections = aimed(bench.model, 40, crowd, rng)
+        traffic = []
+        for connection in connections:
+            traffic += connection.handshake()
+        for _ in range(3):
+            for connection in connections:
+                payload = bytearray(rng.randrange(64, 900))
+                if rng.random() < 0.3:
+                    at = rng.randrange(len(payload) - 8)
+                    payload[at:at + 6] = b"attack"
+                traffic.append((connection.data(0, bytes(payload)), 0))
+        await self.send(traffic)
+
+        found = False
+        for cycle in range(self.search_cycles):
+            await FallingEdge(dut.clk)
+            if self.held(dut):
+                found = True
+                break
+        if not found:
+            raise TestFailure(f"no request held in {self.search_cycles} cycles")
+        self.logger.info(f"request held {cycle} cycles into the traffic, resetting")
+
+        confirm = cocotb.start_soon(self.held_before_edge())
+        await self.reset_now("10.80.0.1")
+        if not await confirm:
+            raise TestFailure("the request was no longer held at the reset edge")
+
+        await self.check_release()
+        await self.bring_up_offered()
+        bench.rx_gaps(self.rx_valid)
+        bench.sink_backpressure(self.tx_ready)
+        bench.dram.backpressure(self.dram_ready)
+        await self.finish_connection()
+        for connection in connections[:8]:
+            connection.seq = [rng.getrandbits(32), rng.getrandbits(32)]
+            await self.send(connection.handshake() + [(connection.data(0, b"attack after reset"), 0)]
+                            + connection.close())
+
+
+@pyuvm.test()
+class ResetOneCycleLoadHeldTest(ResetHeldTest):
+    """rst_n low at one rising edge while a scan-context load waits on the record store, then
+    the checks of ResetOneCycleIdleTest and checked traffic."""
+
+    seed = 43
+
+    def held(self, dut):
+        return high(dut.sctx.ld_valid) and not high(dut.sctx.ld_ready)
+
+
+@pyuvm.test()
+class ResetOneCycleStoreHeldTest(ResetHeldTest):
+    """rst_n low at one rising edge while a scan-context store waits for a fill to write the
+    record store, then the checks of ResetOneCycleIdleTest and checked traffic."""
+
+    seed = 47
+
+    def held(self, dut):
+        return high(dut.sctx.st_valid) and not high(dut.sctx.st_ready)
