@@ -392,27 +392,29 @@ module ndp_disp_chk
     ld_rsp_valid |-> ld_tag_valid);
 
   // PORT HOLDS
+  // The sampled rst_n keeps an attempt from starting at a reset edge, because
+  // the disable can miss that edge and the reset withdraws the request.
   a_ptab_wr_hold :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
-    ptab_wr_valid && !ptab_wr_ready |=> ptab_wr_valid && $stable(
+    rst_n && ptab_wr_valid && !ptab_wr_ready |=> ptab_wr_valid && $stable(
       ptab_wr_handle
   ));
 
   a_ptab_rd_hold :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
-    ptab_rd_valid && !ptab_rd_ready |=> ptab_rd_valid && $stable(
+    rst_n && ptab_rd_valid && !ptab_rd_ready |=> ptab_rd_valid && $stable(
       ptab_rd_handle
   ));
 
   a_ld_hold :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
-    ld_valid && !ld_ready |=> ld_valid && $stable(
+    rst_n && ld_valid && !ld_ready |=> ld_valid && $stable(
       ld_entry
   ));
 
   a_st_hold :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
-    st_valid && !st_ready |=> st_valid && $stable(
+    rst_n && st_valid && !st_ready |=> st_valid && $stable(
       st_entry
   ));
 
