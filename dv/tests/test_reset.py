@@ -856,11 +856,11 @@ class ResetOneCycleSwapTest(ResetLoadTest):
 
 # RESET WITH A DISPATCHER REQUEST HELD
 
-def high(signal):
+def line_high(signal):
     return str(signal.value) == "1"
 
 
-class ResetHeldTest(ResetTest):
+class ResetContextHeldTest(ResetTest):
     """One-edge reset at an edge where the dispatcher offers a request that its channel does not
     take. rst_n falls in the middle of the cycle once the request is seen held, and the held
     state is read again just before the reset edge."""
@@ -926,22 +926,22 @@ class ResetHeldTest(ResetTest):
 
 
 @pyuvm.test()
-class ResetOneCycleLoadHeldTest(ResetHeldTest):
+class ResetOneCycleLoadHeldTest(ResetContextHeldTest):
     """rst_n low at one rising edge while a scan-context load waits on the record store, then
     the checks of ResetOneCycleIdleTest and checked traffic."""
 
     seed = 43
 
     def held(self, dut):
-        return high(dut.sctx.ld_valid) and not high(dut.sctx.ld_ready)
+        return line_high(dut.sctx.ld_valid) and not line_high(dut.sctx.ld_ready)
 
 
 @pyuvm.test()
-class ResetOneCycleStoreHeldTest(ResetHeldTest):
+class ResetOneCycleStoreHeldTest(ResetContextHeldTest):
     """rst_n low at one rising edge while a scan-context store waits for a fill to write the
     record store, then the checks of ResetOneCycleIdleTest and checked traffic."""
 
     seed = 47
 
     def held(self, dut):
-        return high(dut.sctx.st_valid) and not high(dut.sctx.st_ready)
+        return line_high(dut.sctx.st_valid) and not line_high(dut.sctx.st_ready)
