@@ -78,6 +78,25 @@ Top-level tests
      - a reset of one edge with every port busy as in
        ``ResetBusyPortsTest``, and the write of ``ResetOneCycleIdleTest`` in
        cycle 1
+   * - ``test_reset.ResetOneCycleReopenTest``
+     - a reset of one edge in the cycle in which a SYN that reopens a closed
+       flow leaves the third stage of ndp_tcp, so that its open notice would
+       be due at the first edge after the reset, then the checks and traffic
+       of ``ResetOneCycleIdleTest``. The tests below take their reset the same
+       way, in the first cycle that holds their state
+   * - ``test_reset.ResetOneCycleHeldTest``
+     - a reset of one edge while the job output of ndp_tcp waits for the
+       dispatcher, with egress ready in 5 % of cycles
+   * - ``test_reset.ResetOneCycleCommandTest``
+     - a reset of one edge while a frame command of ndp_tcp (data on a closed
+       flow) waits for ndp_act
+   * - ``test_reset.ResetOneCycleWriteTest``
+     - a reset of one edge while a TCP write of ndp_tcp waits behind a context
+       fill in ndp_flow (forty flows on four cache sets)
+   * - ``test_reset.ResetOneCycleRstTest``
+     - a reset of one edge between the two beats of an IPv6 RST on egress,
+       then an IPv6 reset verdict after bring-up whose two RSTs must leave as
+       new frames of the right lengths
    * - ``test_startup.LoadErrorResponseTest``
      - SLVERR on the image header and on a transition row, both before the
        pause: load error, its interrupt, no table write after the header

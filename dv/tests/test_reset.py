@@ -396,3 +396,205 @@ class ResetOneCycleTest(ResetBusyTest):
     reset_cycles = 1
     first_access = "write"
     seed = 37
+
+
+# ONE-EDGE RESET IN A CHOSEN STATE
+
+class OneEdgeStateTest(ResetTest):
+    """A one-edge reset taken in the first cycle in which the chosen state holds, then the
+    release checks, bring-up and traffic of the other one-edge tests."""
+
+    reset_cycles = 1
+    first_access = "write"
+    search_cycles = 40000
+
+    def tcp_level(self, name):
+        text = str(getattr(cocotb.top.u_tcp.u_ndp_tcp_chk, name).value)
+        return int(text, 2) if all(bit in "01" for bit in text) else 0
+
+    def chosen(self):
+        return False
+
+    async def reset_in_state(self, client_address):
+        # The state is read just after a rising edge, and rst_n falls then, so the next edge
+        # is the reset edge and samples that state.
+        dut = cocotb.top
+        for _ in range(self.search_cycles):
+            await RisingEdge(dut.clk)
+            await Timer(1, unit="ps")
+            if self.chosen():
+                self.logger.info(f"one-edge reset in cycle {self.bench.cycle}: {self.state_text()}")
+                await self.reset_now(client_address)
+                return
+        raise TestFailure(f"the state for the reset was not reached in {self.search_cycles} cycles")
+
+    def state_text(self):
+        return ""
+
+    async def traffic(self, rng):
+        pass
+
+    async def body(self):
+        rng = random.Random(self.seed)
+        await self.traffic(rng)
+        await self.reset_in_state(self.client_address)
+        await self.check_release()
+        await self.bring_up_offered()
+        bench = self.bench
+        bench.rx_gaps(self.rx_valid)
+        bench.sink_backpressure(self.tx_ready)
+        bench.dram.backpressure(self.dram_ready)
+        await self.finish_connection()
+
+
+@pyuvm.test()
+class ResetOneCycleReopenTest(OneEdgeStateTest):
+    """One-edge reset while a SYN that reopens a closed flow leaves the third stage of ndp_tcp,
+    so that its open notice is due at the first edge after the reset."""
+
+    client_address = "10.80.0.1"
+    seed = 41
+
+    def chosen(self):
+        return self.tcp_level("s3_go") and self.tcp_level("s3_reopened")
+
+    def state_text(self):
+        return "reopening SYN moves on from S3"
+
+    async def traffic(self, rng):
+        connections = [Connection(f"10.80.1.{index + 1}", "10.80.2.1", 43000 + index, 80,
+                                  ingress=(0, 1), rng=rng) for index in range(4)]
+        closing = []
+        for connection in connections:
+            closing += connection.handshake() + [(connection.data(0, b"before the close"), 0),
+                                                 (connection.ack(1), 1)] + connection.close()
+        await self.send(closing)
+        await self.drain()
+        for connection in connections:
+            connection.seq = [rng.getrandbits(32), rng.getrandbits(32)]
+        await self.send([(connection.syn(), 0) for connection in connections])
+
+
+@pyuvm.test()
+class ResetOneCycleHeldTest(OneEdgeStateTest):
+    """One-edge reset while the job output of ndp_tcp is held by its ready, with egress slowed
+    so that the dispatcher backs up."""
+
+    client_address = "10.81.0.1"
+    seed = 43
+
+    def held(self, channel):
+        return self.tcp_level(f"{channel}_valid") and not self.tcp_level(f"{channel}_ready")
+
+    def chosen(self):
+        return self.held("job")
+
+    def state_text(self):
+        return ", ".join(f"{channel} held" for channel in ("job", "cmd", "wr") if self.held(channel))
+
+    async def traffic(self, rng):
+        connections = [Connection(f"10.81.1.{index + 1}", "10.81.2.1", 44000 + index, 80,
+                                  ingress=(0, 1), rng=rng) for index in range(8)]
+        opening = []
+        for connection in connections:
+            opening += connection.handshake()
+        await self.send(opening)
+        await self.drain()
+        self.bench.sink_backpressure(0.05)
+        burst = []
+        for _ in range(6):
+            for connection in connections:
+                burst.append((connection.data(0, bytes(rng.randrange(64, 400))), 0))
+        await self.send(burst)
+
+
+@pyuvm.test()
+class ResetOneCycleCommandTest(OneEdgeStateTest):
+    """One-edge reset while a frame command of ndp_tcp waits for ndp_act, for data sent on
+    closed flows."""
+
+    client_address = "10.82.0.1"
+    seed = 47
+
+    def chosen(self):
+        return self.tcp_level("cmd_valid") and not self.tcp_level("cmd_ready")
+
+    def state_text(self):
+        return "frame command held"
+
+    async def traffic(self, rng):
+        connections = [Connection(f"10.82.1.{index + 1}", "10.82.2.1", 45000 + index, 80,
+                                  ingress=(0, 1), rng=rng) for index in range(4)]
+        closing = []
+        for connection in connections:
+            closing += connection.handshake() + connection.close()
+        await self.send(closing)
+        await self.drain()
+        await self.send([(connection.data(0, b"after the close"), 0) for connection in connections])
+
+
+@pyuvm.test()
+class ResetOneCycleWriteTest(OneEdgeStateTest):
+    """One-edge reset while a TCP write of ndp_tcp waits behind a fill of the context cache,
+    with data on flows that crowd a few cache sets."""
+
+    client_address = "10.83.0.1"
+    bucket_log2 = 12
+    seed = 53
+    search_cycles = 60000
+
+    def chosen(self):
+        return self.tcp_level("wr_valid") and not self.tcp_level("wr_ready")
+
+    def state_text(self):
+        return "TCP write held"
+
+    async def traffic(self, rng):
+        crowd = crowded_sets(CACHE_SETS, 4, 10, per_bucket=3)
+        connections = aimed(self.bench.model, 40, crowd, rng)
+        opening = []
+        for connection in connections:
+            opening += connection.handshake()
+        await self.send(opening)
+        await self.drain()
+        burst = []
+        for _ in range(8):
+            for connection in connections:
+                burst.append((connection.data(0, bytes(rng.randrange(64, 300))), 0))
+        await self.send(burst)
+
+
+@pyuvm.test()
+class ResetOneCycleRstTest(OneEdgeStateTest):
+    """One-edge reset between the two beats of an IPv6 RST on egress, then an IPv6 reset
+    verdict whose RSTs are the first frames of their kind after the reset."""
+
+    client_address = "10.84.0.1"
+    rules_file = "rules_rst.txt"
+    seed = 59
+
+    def chosen(self):
+        text = str(cocotb.top.u_act.u_act_chk.rst_second_beat.value)
+        return text == "1"
+
+    def state_text(self):
+        return "second beat of an RST pending"
+
+    def v6_connection(self, index, rng):
+        return Connection(f"2001:db8:84::{index + 1}", "2001:db8:84::ff", 46000 + index, 80,
+                          ingress=(0, 1), v6=True, rng=rng)
+
+    async def traffic(self, rng):
+        connections = [self.v6_connection(index, rng) for index in range(4)]
+        opening = []
+        for connection in connections:
+            opening += connection.handshake()
+        await self.send(opening)
+        await self.drain()
+        self.bench.sink_backpressure(0.1)
+        await self.send([(connection.data(0, b"ab RESETNOW c"), 0) for connection in connections])
+
+    async def finish_connection(self):
+        await super().finish_connection()
+        connection = self.v6_connection(9, random.Random(self.seed + 1))
+        await self.send(connection.handshake() + [(connection.data(0, b"ab RESETNOW c"), 0)])
