@@ -125,21 +125,23 @@ module ndp_tcp_chk
     s1_go && s1_tracked && (|unseen_match));
 
   // OUTPUT HOLD
+  // The sampled rst_n starts no attempt at a reset edge, because the disable
+  // reads rst_n as it is at evaluation, which can already be released.
   a_job_hold :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
-    job_valid && !job_ready |=> job_valid && $stable(
+    rst_n && job_valid && !job_ready |=> job_valid && $stable(
       job_data
   ));
 
   a_cmd_hold :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
-    cmd_valid && !cmd_ready |=> cmd_valid && $stable(
+    rst_n && cmd_valid && !cmd_ready |=> cmd_valid && $stable(
       cmd_data
   ));
 
   a_wr_hold :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
-    wr_valid && !wr_ready |=> wr_valid && $stable(
+    rst_n && wr_valid && !wr_ready |=> wr_valid && $stable(
       wr_data
   ));
 
@@ -218,10 +220,12 @@ module ndp_tcp_chk
   // OPEN NOTICE
   // One notice for each reopened segment, raised with its job or frame
   // command. Only a SYN without ACK reopens, and every one with RST is
-  // dropped without a job.
+  // dropped without a job. The notice is checked only from the second edge
+  // after reset, because the third stage sampled at a reset edge still holds
+  // the segment that the reset dropped.
   a_open_once :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
-    open_valid == $past(s3_go && s3_reopened));
+    $past(rst_n) |-> open_valid == $past(s3_go && s3_reopened));
 
   a_open_output :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
