@@ -78,6 +78,15 @@ Top-level tests
      - a reset of one edge with every port busy as in
        ``ResetBusyPortsTest``, and the write of ``ResetOneCycleIdleTest`` in
        cycle 1
+   * - ``test_reset.ResetOneCycleVerdictTest``
+     - a reset of one edge with egress and alerts stopped, at an edge at
+       which the verdict queue offers a verdict from a slot other than its
+       first, engines hold verdicts in their slots and an engine waits for a
+       packet buffer read, then the checks of ``ResetOneCycleIdleTest``
+   * - ``test_reset.ResetOneCycleRetransTest``
+     - a reset of one edge with engines still in retransmission mode after
+       rescanning retransmitted segments of their flows, then the checks of
+       ``ResetOneCycleIdleTest``
    * - ``test_startup.LoadErrorResponseTest``
      - SLVERR on the image header and on a transition row, both before the
        pause: load error, its interrupt, no table write after the header

@@ -3,7 +3,7 @@ import random
 import cocotb
 import pyuvm
 from cocotb.simtime import get_sim_time
-from cocotb.triggers import ClockCycles, FallingEdge, RisingEdge, Timer
+from cocotb.triggers import ClockCycles, FallingEdge, ReadOnly, RisingEdge, Timer
 from cocotbext.axi import AxiStreamFrame
 
 from model import ndp
@@ -396,3 +396,152 @@ class ResetOneCycleTest(ResetBusyTest):
     reset_cycles = 1
     first_access = "write"
     seed = 37
+
+
+# RESET OF ONE EDGE IN A CHOSEN SCAN STATE
+
+JM_RETRANS = 2                          # job_mode of ndp_scan_engine
+
+
+def value_of(handle):
+    """The integer value of a signal, 0 while any bit is unknown."""
+    value = handle.value
+    return int(value) if value.is_resolvable else 0
+
+
+def engine_scope(index):
+    return getattr(cocotb.top.u_scan, f"g_engine[{index}]").u_engine
+
+
+class ResetInScanTest(ResetTest):
+    """A one-edge reset at the first edge whose sampled values satisfy reached(), then the
+    release checks, bring-up and checked traffic of ResetTest."""
+
+    reset_cycles = 1
+    first_access = "write"
+    watchdog_cycles = 900000
+    limit = 60000                       # cycles to wait for the chosen state
+
+    def reached(self):
+        raise NotImplementedError
+
+    async def prepare(self, rng):
+        raise NotImplementedError
+
+    async def body(self):
+        dut = cocotb.top
+        rng = random.Random(self.seed)
+        await self.prepare(rng)
+
+        # The values settled after an edge are the ones the next edge samples, so rst_n
+        # falls just after the edge at which the state is seen and is low at the next one.
+        found = False
+        for _ in range(self.limit):
+            await RisingEdge(dut.clk)
+            await ReadOnly()
+            if self.reached():
+                found = True
+                break
+        if not found:
+            raise TestFailure(f"the chosen state was not reached in {self.limit} cycles: "
+                              f"{self.describe()}")
+        self.logger.info(f"at reset: {self.describe()}")
+        await Timer(1, unit="ps")
+        await self.reset_now(self.client)
+
+        await self.check_release()
+        await self.bring_up_offered()
+        bench = self.bench
+        bench.rx_gaps(self.rx_valid)
+        bench.sink_backpressure(self.tx_ready)
+        bench.dram.backpressure(self.dram_ready)
+        await self.finish_connection()
+
+
+@pyuvm.test()
+class ResetOneCycleVerdictTest(ResetInScanTest):
+    """rst_n low at one rising edge while the verdict queue offers a verdict that is not taken
+    from a slot other than its first, engines hold verdicts in their slots and an engine waits
+    for a packet buffer read, with egress and alerts stopped and long segments still being
+    scanned."""
+
+    seed = 41
+    client = "10.80.0.1"
+
+    async def prepare(self, rng):
+        connections = [Connection(f"10.80.{index}.2", f"10.80.{index}.3", 43000 + index, 80,
+                                  ingress=(index % 4, 4 + index % 4), rng=rng)
+                       for index in range(2 * ENGINES)]
+        # One verdict more than a multiple of the queue depth, so that the queue head stops
+        # away from its first slot.
+        for connection in connections:
+            await self.send(connection.handshake())
+        await self.send([(connections[0].data(0, b"first"), connections[0].port_of(0))])
+        await self.drain()
+
+        # more segments than the egress queue of ndp_act holds, so verdicts back up
+        traffic = []
+        for _ in range(max(3, 96 // len(connections))):
+            for connection in connections:
+                payload = bytearray(rng.randrange(800, 1400))
+                if rng.random() < 0.3:
+                    at = rng.randrange(len(payload) - 8)
+                    payload[at:at + 6] = b"attack"
+                traffic.append((connection.data(0, bytes(payload)), connection.port_of(0)))
+        self.bench.sink_backpressure(0.0)
+        await self.send(traffic)
+
+    def reached(self):
+        dut = cocotb.top
+        scan = dut.u_scan
+        self.queue_held = value_of(dut.verdict.valid) and not value_of(dut.verdict.ready)
+        self.slots_held = value_of(scan.out_valid) & ~value_of(scan.out_ready)
+        self.reads_waiting = value_of(scan.rd_req_valid) & ~value_of(scan.rd_req_ready)
+        self.head_slot = value_of(scan.u_verdicts.rd_ptr)
+        return bool(self.queue_held and self.slots_held and self.reads_waiting and self.head_slot)
+
+    def describe(self):
+        dut = cocotb.top
+        buffer_held = value_of(dut.scan_rd.req_valid) and not value_of(dut.scan_rd.req_ready)
+        hand_back = value_of(dut.eng.done_valid) & ~value_of(dut.eng.done_ready)
+        return (f"verdict queue held {bool(self.queue_held)} at slot {self.head_slot}, slots held "
+                f"{bin(self.slots_held).count('1')}, reads waiting "
+                f"{bin(self.reads_waiting).count('1')}, buffer read held {bool(buffer_held)}, "
+                f"hand-backs waiting {bin(hand_back).count('1')}")
+
+
+@pyuvm.test()
+class ResetOneCycleRetransTest(ResetInScanTest):
+    """rst_n low at one rising edge while engines are in retransmission mode, after
+    retransmissions of scanned segments were rescanned and before their engines take another
+    job."""
+
+    seed = 43
+    client = "10.81.0.1"
+
+    async def prepare(self, rng):
+        connections = [Connection(f"10.81.{index}.2", f"10.81.{index}.3", 44000 + index, 80,
+                                  ingress=(index % 4, 4 + index % 4), rng=rng)
+                       for index in range(ENGINES)]
+        for connection in connections:
+            await self.send(connection.handshake())
+        traffic, retransmissions = [], []
+        for connection in connections:
+            payload = bytes(rng.randrange(32, 127) for _ in range(rng.randrange(300, 900)))
+            seq = connection.seq[0]
+            traffic.append((connection.data(0, payload), connection.port_of(0)))
+            frame = connection.build(0, "PA", payload=payload, seq=seq)
+            retransmissions.append((frame, connection.port_of(0)))
+        await self.send(traffic)
+        await self.drain()
+        await self.send(retransmissions)
+        await self.drain()
+
+    def reached(self):
+        self.retrans = [index for index in range(ENGINES)
+                        if value_of(engine_scope(index).job_mode) == JM_RETRANS
+                        and value_of(engine_scope(index).ctx)]
+        return bool(self.retrans)
+
+    def describe(self):
+        return f"engines in retransmission mode: {self.retrans}"
