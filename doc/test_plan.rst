@@ -87,6 +87,10 @@ Top-level tests
      - a reset of one edge with engines still in retransmission mode after
        rescanning retransmitted segments of their flows, then the checks of
        ``ResetOneCycleIdleTest``
+   * - ``test_reset.ResetOneCycleHandBackTest``
+     - a reset of one edge while an engine offers the context of a finished
+       service period that the dispatcher has not yet stored, then the
+       checks of ``ResetOneCycleIdleTest``
    * - ``test_startup.LoadErrorResponseTest``
      - SLVERR on the image header and on a transition row, both before the
        pause: load error, its interrupt, no table write after the header

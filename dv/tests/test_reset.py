@@ -545,3 +545,34 @@ class ResetOneCycleRetransTest(ResetInScanTest):
 
     def describe(self):
         return f"engines in retransmission mode: {self.retrans}"
+
+
+@pyuvm.test()
+class ResetOneCycleHandBackTest(ResetInScanTest):
+    """rst_n low at one rising edge while an engine offers the direction context of a finished
+    service period to the dispatcher, which has not yet stored it."""
+
+    seed = 47
+    client = "10.82.0.1"
+
+    async def prepare(self, rng):
+        connections = [Connection(f"10.82.{index}.2", f"10.82.{index}.3", 45000 + index, 80,
+                                  ingress=(index % 4, 4 + index % 4), rng=rng)
+                       for index in range(ENGINES)]
+        for connection in connections:
+            await self.send(connection.handshake())
+        await self.drain()
+        traffic = []
+        for connection in connections:
+            payload = bytes(rng.randrange(32, 127) for _ in range(rng.randrange(100, 600)))
+            traffic.append((connection.data(0, payload), connection.port_of(0)))
+        await self.send(traffic)
+
+    def reached(self):
+        eng = cocotb.top.eng
+        self.waiting = value_of(eng.done_valid) & ~value_of(eng.done_ready)
+        return bool(self.waiting)
+
+    def describe(self):
+        engines = [index for index in range(ENGINES) if self.waiting >> index & 1]
+        return f"engines offering a hand-back: {engines}"
