@@ -61,11 +61,15 @@ module ndp_scan_chk
   endclocking
   default disable iff (!rst_n || !reset_seen);
 
+  // The disable reads rst_n as it is now, not as sampled. Properties that
+  // look back an edge or start a |=> attempt are also gated on sampled rst_n,
+  // so that a reset of one edge is not judged against the edge after it.
+
   // READ REQUESTS
   a_req_hold :
-  assert property (req_valid && !req_ready |=> req_valid);
+  assert property (rst_n && req_valid && !req_ready |=> req_valid);
   a_req_stable :
-  assert property (req_valid && !req_ready |=> $stable({req_cell, req_beat, req_tag}));
+  assert property (rst_n && req_valid && !req_ready |=> $stable({req_cell, req_beat, req_tag}));
   a_req_tag :
   assert property (req_valid |-> req_tag < ENGINE_COUNT);
   a_rsp_tag :
@@ -77,9 +81,9 @@ module ndp_scan_chk
   a_verdict_queue :
   assert property (verdict_valid == (vq_count != '0));
   a_verdict_hold :
-  assert property (verdict_valid && !verdict_ready |=> verdict_valid);
+  assert property (rst_n && verdict_valid && !verdict_ready |=> verdict_valid);
   a_verdict_stable :
-  assert property (verdict_valid && !verdict_ready |=> $stable(verdict_data));
+  assert property (rst_n && verdict_valid && !verdict_ready |=> $stable(verdict_data));
   a_verdict_grant :
   assert property ($onehot0(out_ready));
   a_verdict_n_match :
@@ -97,7 +101,7 @@ module ndp_scan_chk
   a_swap_paused :
   assert property (swap |-> paused);
   a_paused_req :
-  assert property (paused |-> $past(pause_req));
+  assert property ($past(rst_n) && paused |-> $past(pause_req));
 
   // GENERATION AND START STATE
   // Every job is decided, and every scan started, with the generation and
@@ -108,7 +112,8 @@ module ndp_scan_chk
   a_decide_pause :
   assert property (|decide |-> !pause && !paused);
   a_view_paused :
-  assert property ($changed(tab_generation) || $changed(tab_start_state) |-> $past(paused));
+  assert property ($past(rst_n) && ($changed(tab_generation) || $changed(tab_start_state)) |->
+                   $past(paused));
   c_swap :
   cover property (swap);
 
@@ -118,7 +123,8 @@ module ndp_scan_chk
   // this check acts only in a four-state simulator.
   for (genvar word = 0; word < 4; word++) begin : g_cmap_word
     a_cmap_known :
-    assert property (cmap_we && cmap_word == word |=> !$isunknown(cmap_next[word*KEEP_W+:KEEP_W]));
+    assert property (rst_n && cmap_we && cmap_word == word |=>
+                     !$isunknown(cmap_next[word*KEEP_W+:KEEP_W]));
   end
 
 endmodule

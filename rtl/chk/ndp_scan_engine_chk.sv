@@ -81,23 +81,27 @@ module ndp_scan_engine_chk
   endclocking
   default disable iff (!rst_n || !reset_seen);
 
+  // The disable reads rst_n as it is now, not as sampled. Properties that
+  // look back an edge or start a |=> attempt are also gated on sampled rst_n,
+  // so that a reset of one edge is not judged against the edge after it.
+
   // SERVICE PERIODS
   a_start_closed :
   assert property (cmd_valid && cmd_ready && cmd_start |-> !open);
   a_job_open :
   assert property (cmd_valid && cmd_ready && !cmd_start |-> open);
   a_done_hold :
-  assert property (done_valid && !done_ready |=> done_valid && $stable(done_ctx));
+  assert property (rst_n && done_valid && !done_ready |=> done_valid && $stable(done_ctx));
   a_release_pulse :
-  assert property (release_dir |=> !release_dir);
+  assert property (rst_n && release_dir |=> !release_dir);
   a_release_after_verdict :
-  assert property (release_dir |-> $past(out_valid && out_ready));
+  assert property ($past(rst_n) && release_dir |-> $past(out_valid && out_ready));
   c_period :
   cover property (cmd_valid && cmd_ready && cmd_start && cmd_last);
 
   // PACKET BUFFER READS
   a_req_hold :
-  assert property (rd_req_valid && !rd_req_ready |=> rd_req_valid);
+  assert property (rst_n && rd_req_valid && !rd_req_ready |=> rd_req_valid);
   a_rsp_expected :
   assert property (rd_rsp_valid |-> meta_valid);
   a_beat_room :
@@ -128,7 +132,7 @@ module ndp_scan_engine_chk
   a_halted_no_read :
   assert property (pause && halted |-> !row_re && !accept_re && !mlist_re);
   a_halted_stays :
-  assert property (pause && halted |=> halted || !pause);
+  assert property (rst_n && pause && halted |=> halted || !pause);
   // Without an image no table is read at all.
   a_scan_halted_no_read :
   assert property (scan_halted |-> !row_re && !accept_re && !mlist_re);
@@ -148,9 +152,8 @@ module ndp_scan_engine_chk
   // RETRANSMISSIONS
   // A rescan leaves the scan part as it was once the job was taken up.
   a_retrans_stores_nothing :
-  assert property (retrans_mode && !decide && !(cmd_valid && cmd_ready && cmd_start) |=> $stable(
-      ctx
-  ));
+  assert property (rst_n && retrans_mode && !decide && !(cmd_valid && cmd_ready && cmd_start) |=>
+                   $stable(ctx));
 
   a_retrans_overlap :
   assert property (out_valid && (out_verdict.job.kind == SK_RETRANS) &&
@@ -176,7 +179,7 @@ module ndp_scan_engine_chk
 
   // VERDICT SLOT
   a_out_hold :
-  assert property (out_valid && !out_ready |=> out_valid && $stable(out_verdict));
+  assert property (rst_n && out_valid && !out_ready |=> out_valid && $stable(out_verdict));
 
 endmodule
 
