@@ -150,6 +150,19 @@ Top-level tests
      - a reset of one edge between the two beats of an IPv6 RST on egress,
        then an IPv6 reset verdict after bring-up whose two RSTs must leave as
        new frames of the right lengths
+   * - ``test_reset.ResetOneCycleVerdictTest``
+     - a reset of one edge with egress and alerts stopped, at an edge at
+       which the verdict queue offers a verdict from a slot other than its
+       first, engines hold verdicts in their slots and an engine waits for a
+       packet buffer read, then the checks of ``ResetOneCycleIdleTest``
+   * - ``test_reset.ResetOneCycleRetransTest``
+     - a reset of one edge with engines still in retransmission mode after
+       rescanning retransmitted segments of their flows, then the checks of
+       ``ResetOneCycleIdleTest``
+   * - ``test_reset.ResetOneCycleHandBackTest``
+     - a reset of one edge while an engine offers the context of a finished
+       service period that the dispatcher has not yet stored, then the
+       checks of ``ResetOneCycleIdleTest``
    * - ``test_startup.LoadErrorResponseTest``
      - SLVERR on the image header and on a transition row, both before the
        pause: load error, its interrupt, no table write after the header
