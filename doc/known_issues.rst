@@ -77,16 +77,6 @@ Open faults and ordering costs
   without stating it (D64), and gives two outcomes for an RST with FIN and
   no data on a blocked direction (D66). No test covers these rows.
 
-* A reset that holds ``rst_n`` low at one rising edge only stops the
-  simulation on the scan checker's ``a_view_paused`` at the first edges
-  after it, in both builds, with the block idle and with every port busy
-  (``test_reset.ResetOneCycleIdleTest`` and ``test_reset.ResetOneCycleTest``
-  fail). A reset of two edges passed the same checks. With the bound
-  checkers left out of the model (``--filelist rtl/large.f``, large build
-  only) both tests pass every check at the ports and against the model, so
-  the fault is in the checker's rule or in scan state that no port has shown
-  yet.
-
 Verification gaps
 -----------------
 
