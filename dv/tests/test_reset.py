@@ -9,9 +9,9 @@ from cocotbext.axi import AxiStreamFrame
 
 from model import ndp
 from tb import regs
-from tb.dram import set_pauses
-from tb.env import (CACHE_SETS, CELLS, ENGINES, MSHRS, SMALL, FrameItem, NdpTest, TestFailure, new_model,
-                    stage_full_image)
+from tb.dram import Fault, set_pauses
+from tb.env import (CACHE_SETS, CELLS, ENGINES, MSHRS, RECORD_BASE, SMALL, FrameItem, NdpTest, TestFailure,
+                    new_model, stage_full_image)
 from tb.reset_watch import ResetWatch
 from tb.traffic import Connection, aimed, crowded_sets, distinct_sets, udp_frame
 
@@ -154,6 +154,21 @@ class ResetTest(NdpTest):
                          f"ingress offered since cycle 1 and not taken")
         if self.problems:
             raise TestFailure(f"{len(self.problems)} problems after reset, first: {self.problems[0]}")
+
+    async def recover(self, rng=None, connections=()):
+        """After a reset in traffic: the release checks, bring-up, the test's own pacing again,
+        the first connection, then checked traffic on the given connections."""
+        bench = self.bench
+        await self.check_release()
+        await self.bring_up_offered()
+        bench.rx_gaps(self.rx_valid)
+        bench.sink_backpressure(self.tx_ready)
+        bench.dram.backpressure(self.dram_ready)
+        await self.finish_connection()
+        for connection in connections:
+            connection.seq = [rng.getrandbits(32), rng.getrandbits(32)]
+            await self.send(connection.handshake() + [(connection.data(0, b"attack after reset"), 0)]
+                            + connection.close())
 
     async def bring_up_offered(self):
         """Configuration, table clear and image load, then the frames waiting on ingress since
@@ -354,16 +369,7 @@ class ResetBusyTest(ResetTest):
             task.cancel()
         await self.reset_now("10.78.0.1")
 
-        await self.check_release()
-        await self.bring_up_offered()
-        bench.rx_gaps(self.rx_valid)
-        bench.sink_backpressure(self.tx_ready)
-        bench.dram.backpressure(self.dram_ready)
-        await self.finish_connection()
-        for connection in connections[:12]:
-            connection.seq = [rng.getrandbits(32), rng.getrandbits(32)]
-            await self.send(connection.handshake() + [(connection.data(0, b"attack after reset"), 0)]
-                            + connection.close())
+        await self.recover(rng, connections[:12])
 
 
 @pyuvm.test()
@@ -400,11 +406,7 @@ class ResetOneCycleTest(ResetBusyTest):
     seed = 37
 
 
-# ONE-EDGE RESET IN THE FLOW TABLE
-
-from tb.dram import Fault
-from tb.env import RECORD_BASE
-
+# SIGNAL LEVELS
 
 def high(signal, bit=0):
     """A bit that reads as a known 1."""
@@ -416,6 +418,14 @@ def known(signal):
     text = str(signal.value)
     return int(text, 2) if set(text) <= {"0", "1"} else None
 
+
+def known_or_zero(signal):
+    """The integer value of a signal, 0 while any bit is unknown."""
+    value = known(signal)
+    return 0 if value is None else value
+
+
+# ONE-EDGE RESET IN THE FLOW TABLE
 
 def install_walks(checker):
     mshr = known(checker.install_mshr)
@@ -491,12 +501,7 @@ class ResetFlowMomentTest(ResetTest):
             bench.sink_backpressure(0.3)
             await self.send(self.flow_traffic(rng, warm))
             await self.reset_at(moment, index)
-            await self.check_release()
-            await self.bring_up_offered()
-            bench.rx_gaps(self.rx_valid)
-            bench.sink_backpressure(self.tx_ready)
-            bench.dram.backpressure(self.dram_ready)
-            await self.finish_connection()
+            await self.recover()
 
 
 @pyuvm.test()
@@ -517,10 +522,6 @@ class ResetOneCycleFlowOutputTest(ResetFlowMomentTest):
     moments = ("lookup result held", "write-back address held", "write-back data held")
 
 # RESET WITH THE INGRESS PATH BACKED UP
-
-def high(signal):
-    return str(signal.value) == "1"
-
 
 class IngressHolds:
     """Words the ingress path holds toward the next unit, read once an edge has settled."""
@@ -595,16 +596,7 @@ class ResetBackedUpTest(ResetTest):
         await self.reset_now("10.80.254.1")
         await holding
 
-        await self.check_release()
-        await self.bring_up_offered()
-        bench.rx_gaps(self.rx_valid)
-        bench.sink_backpressure(self.tx_ready)
-        bench.dram.backpressure(self.dram_ready)
-        await self.finish_connection()
-        for connection in self.connections[:8]:
-            connection.seq = [rng.getrandbits(32), rng.getrandbits(32)]
-            await self.send(connection.handshake() + [(connection.data(0, b"attack after reset"), 0)]
-                            + connection.close())
+        await self.recover(rng, self.connections[:8])
 
     def stop_egress(self):
         stopped = iter(lambda: True, None)
@@ -683,11 +675,6 @@ class ResetOneCycleResultsHeldTest(ResetBackedUpTest):
 
 # ONE-EDGE RESET IN THE OUT-OF-ORDER TABLE
 
-def table_level(signal):
-    text = str(signal.value)
-    return int(text, 2) if all(bit in "01" for bit in text) else 0
-
-
 class OooResetTest(ResetTest):
     """One-edge reset taken in the cycle in which the out-of-order table shows the state that
     reset_moment() looks for, then the checks of ResetOneCycleIdleTest and two segments held
@@ -712,7 +699,7 @@ class OooResetTest(ResetTest):
             raise TestFailure(f"the out-of-order table never reached the state for the reset in "
                               f"{self.search_cycles} cycles")
         self.logger.info(f"reset at cycle {self.bench.cycle} with directions "
-                         f"{table_level(table.dir_valid):#x} valid")
+                         f"{known_or_zero(table.dir_valid):#x} valid")
         await self.reset_now(client_address)
 
     async def gapped_segments(self, connection, count):
@@ -733,12 +720,7 @@ class OooResetTest(ResetTest):
         await self.send([(connection.ack(1), connection.port_of(1))] + connection.close())
 
     async def after_reset(self):
-        await self.check_release()
-        await self.bring_up_offered()
-        self.bench.rx_gaps(self.rx_valid)
-        self.bench.sink_backpressure(self.tx_ready)
-        self.bench.dram.backpressure(self.dram_ready)
-        await self.finish_connection()
+        await self.recover()
         await self.held_after_reset()
 
 
@@ -748,7 +730,7 @@ class ResetOneCycleHoldOpenTest(OooResetTest):
     out-of-order table."""
 
     def reset_moment(self, table):
-        return table_level(table.upd_opens) != 0
+        return known_or_zero(table.upd_opens) != 0
 
     async def body(self):
         connection = Connection("10.79.1.1", "10.79.1.2", 41100, 80)
@@ -765,7 +747,7 @@ class ResetOneCycleReleaseTest(OooResetTest):
     the second one still held."""
 
     def reset_moment(self, table):
-        return table_level(table.release_take) == 1 and table_level(table.release_last) == 0
+        return known_or_zero(table.release_take) == 1 and known_or_zero(table.release_last) == 0
 
     async def body(self):
         connection = Connection("10.79.3.1", "10.79.3.2", 41300, 80)
@@ -856,10 +838,6 @@ class ResetOneCycleSwapTest(ResetLoadTest):
 
 # RESET WITH A DISPATCHER REQUEST HELD
 
-def line_high(signal):
-    return str(signal.value) == "1"
-
-
 class ResetContextHeldTest(ResetTest):
     """One-edge reset at an edge where the dispatcher offers a request that its channel does not
     take. rst_n falls in the middle of the cycle once the request is seen held, and the held
@@ -913,16 +891,7 @@ class ResetContextHeldTest(ResetTest):
         if not await confirm:
             raise TestFailure("the request was no longer held at the reset edge")
 
-        await self.check_release()
-        await self.bring_up_offered()
-        bench.rx_gaps(self.rx_valid)
-        bench.sink_backpressure(self.tx_ready)
-        bench.dram.backpressure(self.dram_ready)
-        await self.finish_connection()
-        for connection in connections[:8]:
-            connection.seq = [rng.getrandbits(32), rng.getrandbits(32)]
-            await self.send(connection.handshake() + [(connection.data(0, b"attack after reset"), 0)]
-                            + connection.close())
+        await self.recover(rng, connections[:8])
 
 
 @pyuvm.test()
@@ -933,7 +902,7 @@ class ResetOneCycleLoadHeldTest(ResetContextHeldTest):
     seed = 43
 
     def held(self, dut):
-        return line_high(dut.sctx.ld_valid) and not line_high(dut.sctx.ld_ready)
+        return high(dut.sctx.ld_valid) and not high(dut.sctx.ld_ready)
 
 
 @pyuvm.test()
@@ -944,7 +913,7 @@ class ResetOneCycleStoreHeldTest(ResetContextHeldTest):
     seed = 47
 
     def held(self, dut):
-        return line_high(dut.sctx.st_valid) and not line_high(dut.sctx.st_ready)
+        return high(dut.sctx.st_valid) and not high(dut.sctx.st_ready)
 
 
 # ONE-EDGE RESET IN A CHOSEN STATE
@@ -987,13 +956,7 @@ class OneEdgeStateTest(ResetTest):
         rng = random.Random(self.seed)
         await self.traffic(rng)
         await self.reset_in_state(self.client_address)
-        await self.check_release()
-        await self.bring_up_offered()
-        bench = self.bench
-        bench.rx_gaps(self.rx_valid)
-        bench.sink_backpressure(self.tx_ready)
-        bench.dram.backpressure(self.dram_ready)
-        await self.finish_connection()
+        await self.recover()
 
 
 @pyuvm.test()
@@ -1154,12 +1117,6 @@ class ResetOneCycleRstTest(OneEdgeStateTest):
 JM_RETRANS = 2                          # job_mode of ndp_scan_engine
 
 
-def value_of(handle):
-    """The integer value of a signal, 0 while any bit is unknown."""
-    value = handle.value
-    return int(value) if value.is_resolvable else 0
-
-
 def engine_scope(index):
     return getattr(cocotb.top.u_scan, f"g_engine[{index}]").u_engine
 
@@ -1200,13 +1157,7 @@ class ResetInScanTest(ResetTest):
         await Timer(1, unit="ps")
         await self.reset_now(self.client)
 
-        await self.check_release()
-        await self.bring_up_offered()
-        bench = self.bench
-        bench.rx_gaps(self.rx_valid)
-        bench.sink_backpressure(self.tx_ready)
-        bench.dram.backpressure(self.dram_ready)
-        await self.finish_connection()
+        await self.recover()
 
 
 @pyuvm.test()
@@ -1245,16 +1196,16 @@ class ResetOneCycleVerdictTest(ResetInScanTest):
     def reached(self):
         dut = cocotb.top
         scan = dut.u_scan
-        self.queue_held = value_of(dut.verdict.valid) and not value_of(dut.verdict.ready)
-        self.slots_held = value_of(scan.out_valid) & ~value_of(scan.out_ready)
-        self.reads_waiting = value_of(scan.rd_req_valid) & ~value_of(scan.rd_req_ready)
-        self.head_slot = value_of(scan.u_verdicts.rd_ptr)
+        self.queue_held = known_or_zero(dut.verdict.valid) and not known_or_zero(dut.verdict.ready)
+        self.slots_held = known_or_zero(scan.out_valid) & ~known_or_zero(scan.out_ready)
+        self.reads_waiting = known_or_zero(scan.rd_req_valid) & ~known_or_zero(scan.rd_req_ready)
+        self.head_slot = known_or_zero(scan.u_verdicts.rd_ptr)
         return bool(self.queue_held and self.slots_held and self.reads_waiting and self.head_slot)
 
     def describe(self):
         dut = cocotb.top
-        buffer_held = value_of(dut.scan_rd.req_valid) and not value_of(dut.scan_rd.req_ready)
-        hand_back = value_of(dut.eng.done_valid) & ~value_of(dut.eng.done_ready)
+        buffer_held = known_or_zero(dut.scan_rd.req_valid) and not known_or_zero(dut.scan_rd.req_ready)
+        hand_back = known_or_zero(dut.eng.done_valid) & ~known_or_zero(dut.eng.done_ready)
         return (f"verdict queue held {bool(self.queue_held)} at slot {self.head_slot}, slots held "
                 f"{bin(self.slots_held).count('1')}, reads waiting "
                 f"{bin(self.reads_waiting).count('1')}, buffer read held {bool(buffer_held)}, "
@@ -1290,8 +1241,8 @@ class ResetOneCycleRetransTest(ResetInScanTest):
 
     def reached(self):
         self.retrans = [index for index in range(ENGINES)
-                        if value_of(engine_scope(index).job_mode) == JM_RETRANS
-                        and value_of(engine_scope(index).ctx)]
+                        if known_or_zero(engine_scope(index).job_mode) == JM_RETRANS
+                        and known_or_zero(engine_scope(index).ctx)]
         return bool(self.retrans)
 
     def describe(self):
@@ -1321,7 +1272,7 @@ class ResetOneCycleHandBackTest(ResetInScanTest):
 
     def reached(self):
         eng = cocotb.top.eng
-        self.waiting = value_of(eng.done_valid) & ~value_of(eng.done_ready)
+        self.waiting = known_or_zero(eng.done_valid) & ~known_or_zero(eng.done_ready)
         return bool(self.waiting)
 
     def describe(self):
