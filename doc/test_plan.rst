@@ -78,6 +78,18 @@ Top-level tests
      - a reset of one edge with every port busy as in
        ``ResetBusyPortsTest``, and the write of ``ResetOneCycleIdleTest`` in
        cycle 1
+   * - ``test_reset.ResetOneCycleRandomTest``
+     - five resets of one edge on a fixed seed, each at a random cycle of a
+       mixed workload: forty flows on five cache sets (two buckets a set)
+       with eight cached flows beside them, a 4,096-state image load, enable
+       cleared for a table clear once the block is idle, register reads and
+       writes with their responses held back at random, and random egress,
+       alert and DRAM write backpressure. Half of the resets are drawn from
+       the clear write, so that some land in the clear. The register access
+       in cycle 1 alternates between the write and the read. After each
+       reset the checks of ``PowerUpResetTest``, a bring-up and checked
+       traffic on twelve of the flows, drained and checked against the
+       model before the next workload starts
    * - ``test_startup.LoadErrorResponseTest``
      - SLVERR on the image header and on a transition row, both before the
        pause: load error, its interrupt, no table write after the header

@@ -1,3 +1,4 @@
+import logging
 import random
 
 import cocotb
@@ -9,7 +10,9 @@ from cocotbext.axi import AxiStreamFrame
 from model import ndp
 from tb import regs
 from tb.dram import set_pauses
-from tb.env import CACHE_SETS, CELLS, ENGINES, MSHRS, SMALL, FrameItem, NdpTest, TestFailure, new_model
+from tb.env import (CACHE_SETS, CELLS, ENGINES, IMAGE_BASE, MSHRS, SMALL, FrameItem, NdpTest,
+                    TestFailure, full_size_dfa, new_model)
+from tb.fast_io import raw
 from tb.reset_watch import ResetWatch
 from tb.traffic import Connection, aimed, crowded_sets, distinct_sets, udp_frame
 
@@ -396,3 +399,267 @@ class ResetOneCycleTest(ResetBusyTest):
     reset_cycles = 1
     first_access = "write"
     seed = 37
+
+
+# RESETS OF ONE EDGE IN A MIXED WORKLOAD
+
+class InFlight:
+    """Port state at the last mid-cycle sample, as BusyPorts keeps it, and the last register
+    polls, for the record of a reset."""
+
+    def __init__(self):
+        self.rx = self.tx = self.alert = False
+        self.loader_reads = self.table_reads = 0
+        self.write_bursts = 0           # write bursts whose response is not in
+        self.write_beats = 0
+        self.tx_held = self.alert_held = False
+        self.read_waiting = self.write_waiting = False
+        self.irq = 0
+        self.status = self.generation = None
+        self.commands = []              # (name, cycle written)
+        self.cleared_at = None
+
+    def sample(self, dut):
+        def taken(valid, ready):
+            return raw(getattr(dut, valid)) and raw(getattr(dut, ready))
+
+        def held(valid, ready):
+            return bool(raw(getattr(dut, valid)) and not raw(getattr(dut, ready)))
+
+        if taken("s_axis_rx_tvalid", "s_axis_rx_tready"):
+            self.rx = not raw(dut.s_axis_rx_tlast)
+        if taken("m_axis_tx_tvalid", "m_axis_tx_tready"):
+            self.tx = not raw(dut.m_axis_tx_tlast)
+        if taken("m_axis_alert_tvalid", "m_axis_alert_tready"):
+            self.alert = not raw(dut.m_axis_alert_tlast)
+        if taken("m_axi_arvalid", "m_axi_arready"):
+            if raw(dut.m_axi_arid) & 0x20:
+                self.loader_reads += 1
+            else:
+                self.table_reads += 1
+        if taken("m_axi_rvalid", "m_axi_rready") and raw(dut.m_axi_rlast):
+            if raw(dut.m_axi_rid) & 0x20:
+                self.loader_reads -= 1
+            else:
+                self.table_reads -= 1
+        if taken("m_axi_awvalid", "m_axi_awready"):
+            self.write_bursts += 1
+        if taken("m_axi_bvalid", "m_axi_bready"):
+            self.write_bursts -= 1
+        if taken("m_axi_wvalid", "m_axi_wready"):
+            self.write_beats = 0 if raw(dut.m_axi_wlast) else self.write_beats + 1
+        self.tx_held = held("m_axis_tx_tvalid", "m_axis_tx_tready")
+        self.alert_held = held("m_axis_alert_tvalid", "m_axis_alert_tready")
+        self.read_waiting = held("s_axil_rvalid", "s_axil_rready")
+        self.write_waiting = held("s_axil_bvalid", "s_axil_bready")
+        self.irq = raw(dut.irq)
+
+    def describe(self, now):
+        parts = [name for name, state in (("ingress frame open", self.rx),
+                                          ("egress frame open", self.tx),
+                                          ("alert open", self.alert),
+                                          ("egress valid held", self.tx_held),
+                                          ("alert valid held", self.alert_held),
+                                          ("register read response waiting", self.read_waiting),
+                                          ("register write response waiting", self.write_waiting),
+                                          ("irq high", self.irq)) if state]
+        parts.append(f"DRAM reads {self.table_reads} flow table and {self.loader_reads} loader")
+        parts.append(f"write bursts {self.write_bursts} without response"
+                     + (f", beat {self.write_beats} of one sent" if self.write_beats else ""))
+        for name, cycle in self.commands:
+            parts.append(f"{name} {now - cycle} cycles before")
+        if self.status is not None:
+            bits = [name for name, bit in (("clear busy", regs.STATUS_CLEAR_BUSY),
+                                           ("load busy", regs.STATUS_LOAD_BUSY),
+                                           ("scan halted", regs.STATUS_SCAN_HALTED))
+                    if self.status & bit]
+            parts.append(f"last STATUS {self.status:#x} ({', '.join(bits) or 'idle'})")
+        if self.generation is not None:
+            parts.append(f"last GENERATION {self.generation}")
+        return ", ".join(parts)
+
+
+@pyuvm.test()
+class ResetOneCycleRandomTest(ResetTest):
+    """Five resets of one edge, each at a random cycle of a workload that mixes traffic with
+    misses and write-backs, an image load, a table clear, register accesses and egress and
+    alert backpressure. After each reset the release checks, a bring-up and checked traffic."""
+
+    reset_cycles = 1
+    resets = 5
+    bucket_log2 = 9 if SMALL else 11     # two buckets a cache set
+    watchdog_cycles = 900000
+    seed = 41
+
+    async def body(self):
+        bench = self.bench
+        rng = random.Random(self.seed)
+        self.records = []
+
+        # Eight flows on each of five cache sets miss and write back, eight flows on other sets
+        # stay cached for egress and alerts.
+        crowd = crowded_sets(CACHE_SETS, 5, 8, per_bucket=4)
+        self.crowd = aimed(bench.model, 40, crowd, rng)
+        self.warm = aimed(bench.model, 8, distinct_sets(CACHE_SETS, avoid=list(crowd.sets)), rng,
+                          net=20)
+        self.full_image = full_size_dfa("rules_wide.txt").image()
+
+        await self.checked_traffic(rng)
+        for index in range(self.resets):
+            await self.drain()
+            await NdpTest.check(self)
+            self.first_access = "write" if index % 2 == 0 else "read"
+            await self.reset_in_workload(index, rng)
+
+            await self.check_release()
+            await self.bring_up_offered()
+            bench.rx_gaps(self.rx_valid)
+            bench.sink_backpressure(self.tx_ready)
+            bench.dram.backpressure(self.dram_ready)
+            await self.finish_connection()
+            await self.checked_traffic(rng)
+        for record in self.records:
+            self.logger.info(record)
+
+    def fresh(self, connection, rng):
+        connection.seq = [rng.getrandbits(32), rng.getrandbits(32)]
+        return connection
+
+    def payload(self, rng, low, high):
+        payload = bytearray(rng.randrange(low, high))
+        if rng.random() < 0.35:
+            at = rng.randrange(len(payload) - 8)
+            payload[at:at + 6] = b"attack"
+        return bytes(payload)
+
+    async def checked_traffic(self, rng):
+        traffic = []
+        for connection in self.warm:
+            traffic += self.fresh(connection, rng).handshake()
+        for connection in self.crowd[:12]:
+            self.fresh(connection, rng)
+            traffic += connection.handshake() + [(connection.data(0, self.payload(rng, 40, 600)), 0)]
+            traffic += connection.close()
+        await self.send(traffic)
+
+    # WORKLOAD AND RESET
+    async def reset_in_workload(self, index, rng):
+        bench = self.bench
+        dut = cocotb.top
+        reset_at = rng.randrange(300, 9000)
+        load_at = rng.randrange(1, 6000)
+        clear_at = rng.randrange(1, 3000)
+        in_clear = rng.random() < 0.5
+        clear_offset = rng.randrange(1, 1500)
+        egress_ready = rng.uniform(0.2, 0.8)
+        alert_ready = rng.uniform(0.05, 0.6)
+        write_ready = rng.uniform(0.1, 0.6)
+        register_rng = random.Random(rng.getrandbits(32))
+        pause_rng = random.Random(rng.getrandbits(32))
+
+        traffic = []
+        for connection in self.crowd:
+            traffic += self.fresh(connection, rng).handshake()
+        for _ in range(3):
+            for connection in self.crowd:
+                traffic.append((connection.data(0, self.payload(rng, 200, 1400)), 0))
+                other = rng.choice(self.warm)
+                traffic.append((other.data(0, b"attack " + bytes(rng.randrange(600, 1400))), 0))
+
+        # The image load and the table clear change outcomes that the model does not follow,
+        # so the scoreboard is quiet until the reset empties it.
+        scoreboard = self.env.scoreboard
+        level = scoreboard.logger.level
+        scoreboard.logger.setLevel(logging.CRITICAL)
+
+        def pauses(ready_fraction):
+            while True:
+                yield pause_rng.random() > ready_fraction
+        bench.sink_backpressure(egress_ready, alert_ready)
+        set_pauses(bench.dram.write_if.w_channel, pauses(write_ready))
+        responses = (bench.ctl.read_if.r_channel, bench.ctl.write_if.b_channel)
+        for channel in responses:
+            channel.set_pause_generator(pauses(0.7))
+        await self.send(traffic)
+
+        flight = InFlight()
+        start = bench.cycle
+        tasks = [cocotb.start_soon(self.poll_registers(register_rng, flight)),
+                 cocotb.start_soon(self.image_load(load_at, flight)),
+                 cocotb.start_soon(self.table_clear(clear_at, flight))]
+        while bench.cycle - start < reset_at:
+            await FallingEdge(dut.clk)
+            flight.sample(dut)
+
+        # Draining for the clear can outlast the window, so half of the resets are drawn from
+        # the clear write instead.
+        if in_clear:
+            while not flight.cleared_at:
+                if bench.cycle - start > 100000:
+                    raise TestFailure("the table clear of the workload was never written")
+                await FallingEdge(dut.clk)
+                flight.sample(dut)
+            while bench.cycle < flight.cleared_at + clear_offset:
+                await FallingEdge(dut.clk)
+                flight.sample(dut)
+
+        # The waiting register accesses are flushed by the master's reset, so their tasks go
+        # first.
+        await RisingEdge(dut.clk)
+        for task in tasks:
+            task.cancel()
+        for channel in responses:
+            set_pauses(channel, None)
+        cycle = bench.cycle
+        record = (f"reset {index + 1} at cycle {cycle} ({get_sim_time('ns'):.3f} ns), "
+                  f"{cycle - start} cycles into the workload: {flight.describe(cycle)}")
+        self.records.append(record)
+        self.logger.info(record + f"; {len(scoreboard.errors)} scoreboard mismatches dropped")
+        await self.reset_now(f"10.80.{index}.1")
+        scoreboard.logger.setLevel(level)
+
+    async def image_load(self, at, flight):
+        bench = self.bench
+        await ClockCycles(cocotb.top.clk, at)
+        bench.dram.write(IMAGE_BASE, self.full_image)
+        await bench.write(regs.CMD, regs.CMD_LOAD)
+        flight.commands.append(("image load", bench.cycle))
+
+    async def table_clear(self, at, flight):
+        bench = self.bench
+        clk = cocotb.top.clk
+        await ClockCycles(clk, at)
+
+        # disable and wait for idle, as the clear requires
+        await bench.enable(False)
+        await bench.write(regs.TIMEOUT_HOLD, 0)
+        flight.commands.append(("enable cleared", bench.cycle))
+        while await bench.read(regs.FREE_CELLS) & 0xFFF != CELLS:
+            await ClockCycles(clk, 50)
+
+        await bench.write(regs.CMD, regs.CMD_CLEAR)
+        flight.commands.append(("table clear", bench.cycle))
+        flight.cleared_at = bench.cycle
+        await bench.wait_status_clear(regs.STATUS_CLEAR_BUSY)
+        await bench.enable()
+        flight.commands.append(("enable set", bench.cycle))
+
+    async def poll_registers(self, rng, flight):
+        bench = self.bench
+        while True:
+            choice = rng.random()
+            if choice < 0.35:
+                flight.status = await bench.read(regs.STATUS)
+            elif choice < 0.5:
+                flight.generation = await bench.read(regs.GENERATION)
+            elif choice < 0.6:
+                await bench.read(regs.FREE_CELLS)
+            elif choice < 0.7:
+                await bench.read(regs.COUNTER + 4 * rng.randrange(2 * ndp.COUNTERS))
+            elif choice < 0.8:
+                await bench.write(regs.INT_MASK, rng.getrandbits(5))
+            elif choice < 0.9:
+                await bench.write(regs.INT_STATUS, rng.getrandbits(5))
+            else:
+                await bench.write(regs.CMD, regs.CMD_SNAPSHOT)
+            await ClockCycles(cocotb.top.clk, rng.randrange(1, 40))
