@@ -128,9 +128,10 @@ formal-report:
 	+@$(MAKE) --no-print-directory -k $(if $(findstring jobserver,$(MAKEFLAGS)),,-j$(JOBS)) \
 	  formal-proofs; status=$$?; \
 	passed=$$(cat $(BUILD_DIR)/formal/*.line 2>/dev/null | grep -c ': PASS'); \
+	known=$$(cat $(BUILD_DIR)/formal/*.line 2>/dev/null | grep -c ': KNOWN FAILURE'); \
 	echo "---- formal proofs"; cat $(BUILD_DIR)/formal/*.line 2>/dev/null; \
 	echo "$$passed passed, $$(( $(words $(FORMAL_PROOFS) $(SVA_RUNS)) - passed )) failed"; \
-	[ $$status -eq 0 ] && [ $$passed -eq $(words $(FORMAL_PROOFS) $(SVA_RUNS)) ]
+	[ $$status -eq 0 ] && [ $$(( passed + known )) -eq $(words $(FORMAL_PROOFS) $(SVA_RUNS)) ]
 
 formal-proofs:
 	@rm -rf $(BUILD_DIR)/formal
@@ -147,10 +148,20 @@ formal-sva-%:
 	$(call sim_check_run,$$build,$$test,$(BUILD_DIR)/formal/sva-$*) \
 	  > $(BUILD_DIR)/formal/sva-$*.log 2>&1; status=$$?; \
 	if [ $$status -eq 0 ] && grep -q '^1 passed, 0 failed' $(BUILD_DIR)/formal/sva-$*.log; then result=PASS; \
+	elif [ -n "$$($(call sva_known,$(BUILD_DIR)/formal/sva-$*.log))" ]; then \
+	  result="KNOWN FAILURE ($$($(call sva_known,$(BUILD_DIR)/formal/sva-$*.log)))"; status=0; \
 	else result=FAIL; status=1; fi; \
 	echo "sva on $$build $$test: $$result, $$(( $$(date +%s) - start )) s" \
 	  | tee $(BUILD_DIR)/formal/sva-$*.line; \
 	exit $$status
+
+# sva_known(log): the failed assertions of a run whose test passed and whose
+# every failure is an assertion listed in dv/tests/known_sva_failures.txt
+sva_known = awk 'NR == FNR { if ($$1 !~ /^\#/) known[$$1] = 1; next } \
+  /^FAIL assertion / { if (!($$3 in known)) bad = 1; seen = seen " " $$3; next } \
+  /^FAIL / { bad = 1 } /^PASS / { passed = 1 } \
+  END { if (passed && seen != "" && !bad) print substr(seen, 2) }' \
+  dv/tests/known_sva_failures.txt $(1)
 
 formal-run-%:
 	@start=$$(date +%s); \

@@ -80,6 +80,20 @@ Open faults and ordering costs
 Verification gaps
 -----------------
 
+* On the four-state simulator the flow checker's ``a_tags_fresh`` (stage 2
+  sees the tag word written in the cycle before) fails in busy traffic after
+  a reset, of one edge and of ten (``test_reset.ResetBusyPortsTest``), in
+  nine of the one-edge reset tests that ``make formal`` runs there, and
+  first at times well after the reset edge. Verilator passes the same tests.
+  In some failures the two words differ only in ways never written, whose
+  bits are unknown there, and in others known ways differ. The cause is not
+  found, so ``dv/tests/known_sva_failures.txt`` lists the assertion and
+  those runs end as known failures when it is their only failure.
+* The gated hold rules of the scan read port (``a_req_hold``,
+  ``a_req_stable`` of ndp_scan_chk), the flow table's free port
+  (``a_free_port``) and the packet buffer's free port are not reached by a
+  one-edge reset in any test, so no run shows them failing before their
+  gate.
 * The checkers' rule for the valids that ndp_parse sends to other units and
   for the readies of ndp_pbuf now holds from the second clock edge of reset,
   as the block-level rule does for the block's ports. It held from the first

@@ -1688,7 +1688,9 @@ checker, and reads the results file, since a failed test does not change
 that simulator's exit status. ``make formal`` runs it as one more line
 beside the proofs (about 50 s), so the SVA of every proof runs there as well
 as in Verilator, and also runs every ``test_reset.ResetOneCycle*`` test in
-both builds, one line each.
+both builds, one line each. A run whose test passes and whose only failed
+assertions are listed in ``dv/tests/known_sva_failures.txt`` ends as a known
+failure, which does not fail the target.
 
 On that simulator the testbench's release of ``rst_n`` right after the one
 edge of a one-edge reset lands before the assertions of that edge are
