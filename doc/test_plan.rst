@@ -1696,11 +1696,10 @@ On that simulator the testbench's release of ``rst_n`` right after the one
 edge of a one-edge reset lands before the assertions of that edge are
 evaluated, so the ``disable iff`` of a checker does not cover an attempt
 that starts at the reset edge, while Verilator's does. The checkers
-therefore gate every property that compares two clock edges on a sampled
-``rst_n`` (``rst_n`` in the antecedent of a ``|=>``, ``$past(rst_n)`` before
-a ``$past``, ``$changed``, ``$stable``, ``$rose`` or ``$fell``), so no sample
-of a reset edge is judged against one taken after the reset on either
-simulator.
+therefore gate every property that could judge a reset edge's sample
+against one taken after the reset on a sampled ``rst_n``: ``rst_n`` in the
+antecedent of a ``|=>``, and ``$past(rst_n)`` before a ``$past``,
+``$changed``, ``$stable``, ``$rose`` or ``$fell``.
 
 Mutants
 -------
