@@ -81,10 +81,10 @@ Verification gaps
 -----------------
 
 * On the four-state simulator the flow checker's ``a_tags_fresh`` (stage 2
-  sees the tag word written in the cycle before) fails in busy traffic after
-  a reset, of one edge and of ten (``test_reset.ResetBusyPortsTest``), in
-  nine of the one-edge reset tests that ``make formal`` runs there, and
-  first at times well after the reset edge. Verilator passes the same tests.
+  sees the tag word written in the cycle before) fails in busy traffic on
+  crowded cache sets, also before the first reset after power-up and in
+  ``test_reset.ResetBusyPortsTest``, and so in nine of the one-edge reset
+  tests that ``make formal`` runs there. Verilator passes the same tests.
   In some failures the two words differ only in ways never written, whose
   bits are unknown there, and in others known ways differ. The cause is not
   found, so ``dv/tests/known_sva_failures.txt`` lists the assertion and
